@@ -1,0 +1,92 @@
+# Fritillary-AER build and test targets
+
+SHELL      := /bin/bash
+BUILD      ?= build
+JOBS       ?= 2
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+export TMPDIR ?= /tmp
+
+RTL_F      := rtl/fa_router.f
+CHK_F      := rtl/fa_chk.f
+MODELS     := $(wildcard dv/models/*.sv)
+REF_SV     := dv/ref/fa_ref_pkg.sv
+REF_C      := dv/ref/fa_ref.c
+RESULTS    := $(BUILD)/results.txt
+
+VFLAGS     := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+              -O2 --x-assign unique --x-initial unique -CFLAGS -O2
+
+# Testbenches: name, top module, sources
+TB_router     := dv/tb/router/tb_router.sv
+TB_torus      := dv/tb/torus/tb_torus.sv
+TB_mc_alloc   := dv/tb/unit/tb_mc_alloc.sv
+TB_route_unit := dv/tb/unit/tb_route_unit.sv
+COMMON_TB     := $(sort $(wildcard dv/tb/common/*pkg.sv)) $(filter-out %pkg.sv,$(sort $(wildcard dv/tb/common/*.sv)))
+
+.PHONY: all ci lint elab test model synth clean results-reset summary benches
+
+all: ci
+
+# Everything CI runs, with one closing line
+ci: results-reset
+	-@$(MAKE) --no-print-directory lint
+	-@$(MAKE) --no-print-directory elab
+	-@$(MAKE) --no-print-directory test
+	@dv/summary.sh $(RESULTS)
+
+results-reset:
+	@mkdir -p $(BUILD)
+	@rm -f $(RESULTS)
+
+# Lint: Verilator -Wall and slang on the shipped build, with its checkers
+lint:
+	@mkdir -p $(BUILD)/lint
+	@if $(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(CHK_F) --top-module fa_router \
+	      > $(BUILD)/lint/verilator.log 2>&1; then \
+	   echo "PASS lint-verilator" | tee -a $(RESULTS); \
+	 else cat $(BUILD)/lint/verilator.log; echo "FAIL lint-verilator" | tee -a $(RESULTS); fi
+	@if $(SLANG) -f $(RTL_F) -f $(CHK_F) --top fa_router \
+	      > $(BUILD)/lint/slang.log 2>&1 && ! grep -q "warning:" $(BUILD)/lint/slang.log; then \
+	   echo "PASS lint-slang" | tee -a $(RESULTS); \
+	 else cat $(BUILD)/lint/slang.log; echo "FAIL lint-slang" | tee -a $(RESULTS); fi
+
+# Elaboration: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	@if $(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys > /dev/null 2>&1; then \
+	   echo "PASS elab" | tee -a $(RESULTS); \
+	 else tail -30 $(BUILD)/elab/yosys.log; echo "FAIL elab" | tee -a $(RESULTS); fi
+
+# Testbench binaries
+define BENCH_RULE
+$(BUILD)/$(1)/tb: $$(TB_$(1)) $$(COMMON_TB) $$(MODELS) $$(REF_SV) $$(REF_C) $$(shell sed -n 's/^\(rtl\/.*\)/\1/p' $(RTL_F) $(CHK_F)) $$(wildcard dv/tb/$(2)/*.sv)
+	@mkdir -p $(BUILD)/$(1)
+	@$(VERILATOR) $(VFLAGS) -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
+	  $$(filter-out $$(TB_$(1)),$$(wildcard dv/tb/$(2)/*.sv)) $$(TB_$(1)) $(abspath $(REF_C)) \
+	  --top-module tb_$(1) --Mdir $(BUILD)/$(1)/obj -o ../tb > $(BUILD)/$(1)/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
+endef
+
+$(eval $(call BENCH_RULE,router,router))
+$(eval $(call BENCH_RULE,torus,torus))
+$(eval $(call BENCH_RULE,mc_alloc,unit))
+$(eval $(call BENCH_RULE,route_unit,unit))
+
+# Reference model self-test
+$(BUILD)/ref/selftest: dv/ref/fa_ref.c dv/ref/fa_ref.h dv/ref/fa_ref_selftest.c
+	@mkdir -p $(BUILD)/ref
+	@gcc -O2 -Wall -Wextra -o $@ dv/ref/fa_ref_selftest.c dv/ref/fa_ref.c
+
+test:
+	@mkdir -p $(BUILD)
+	@dv/run_tests.sh dv/tests.list $(BUILD) $(RESULTS)
+
+# Murphi models of the flush protocol (outside CI)
+model:
+	@command -v rumur > /dev/null || { apt-get update && apt-get install -y rumur; }
+	@model/run_models.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,717 @@
+Fritillary-AER interface specification
+======================================
+
+Fritillary-AER is a five-port router for a 2D torus of neuro-core tiles. It
+carries 64-bit single-flit events on three virtual channels (VC0 and VC1 for
+spikes and flush tokens, VC2 for management), copies a spike to every output
+that its route table entry names, and tells the local core when all spikes of
+a timestep have arrived. This document defines everything that can be seen at
+the ports and in the registers. It is the reference for the testbench and the
+reference model. Where it and the RTL disagree, the RTL is wrong.
+
+The router runs on one clock (``clk``, 400 MHz target) with one synchronous
+active-low reset (``rst_n``). APB runs on the same clock and reset, so there is
+exactly one clock domain and one reset.
+
+Top-level ports
+---------------
+
+The four torus ports are east (toward x+1), west (x-1), north (y+1) and south
+(y-1). The table shows the east port; west, north and south are identical with
+their own prefix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 10 56
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``east_in_valid``
+     - in
+     - 1
+     - A flit arrives on the east link this cycle
+   * - ``east_in_vc``
+     - in
+     - 2
+     - VC of the arriving flit (3 is illegal)
+   * - ``east_in_flit``
+     - in
+     - 64
+     - Arriving flit
+   * - ``east_in_credit``
+     - out
+     - 3
+     - Bit v pulses for one cycle to return one slot of VC v
+   * - ``east_in_bubble``
+     - out
+     - 1
+     - The VC2 slot returned with ``east_in_credit[2]`` is the ring's critical bubble
+   * - ``east_out_valid``
+     - out
+     - 1
+     - A flit leaves on the east link this cycle
+   * - ``east_out_vc``
+     - out
+     - 2
+     - VC of the leaving flit
+   * - ``east_out_flit``
+     - out
+     - 64
+     - Leaving flit
+   * - ``east_out_credit``
+     - in
+     - 3
+     - Credit pulses from the downstream input, one bit per VC
+   * - ``east_out_bubble``
+     - in
+     - 1
+     - Bubble bit from the downstream input, valid with ``east_out_credit[2]``
+   * - ``inj_tvalid``, ``inj_tready``, ``inj_tdata[63:0]``
+     - in, out, in
+     - 1, 1, 64
+     - AXI4-Stream injection from the core (router is the slave)
+   * - ``ej_tvalid``, ``ej_tready``, ``ej_tdata[63:0]``
+     - out, in, out
+     - 1, 1, 64
+     - AXI4-Stream ejection to the core (router is the master)
+   * - ``release_strobe``
+     - out
+     - 1
+     - One-cycle pulse: every spike of the step with ``release_parity`` has been ejected
+   * - ``release_parity``
+     - out
+     - 1
+     - Parity of the released step, valid with ``release_strobe``
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr[13:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot[2:0]``
+     - in
+     -
+     - APB4 requester signals
+   * - ``prdata[31:0]``, ``pready``, ``pslverr``
+     - out
+     -
+     - APB4 completer signals
+
+Every output is driven from a register except ``prdata``, ``pready`` and
+``pslverr``, which follow the APB access phase.
+
+Flit format
+-----------
+
+Bits 63 to 61 hold the type. The eight codes are spike (0), flush token (1),
+management write (2), management read (3) and management response with read
+tag 0 to 3 (4 to 7). A response has no spare bits, so its tag travels in the
+type code.
+
+.. list-table:: Spike and flush token
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Notes
+   * - 63:61
+     - type
+     - 0 spike, 1 token
+   * - 60
+     - parity
+     - Timestep parity
+   * - 59:48
+     - tree
+     - Route table index (spike only, zero in a token)
+   * - 47:40
+     - src_x
+     - Source x, written by the router at injection
+   * - 39:32
+     - src_y
+     - Source y, written by the router at injection
+   * - 31:16
+     - reserved
+     - Carried unchanged
+   * - 15:0
+     - payload
+     - Graded payload, carried unchanged
+
+.. list-table:: Management write, read and response
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Notes
+   * - 63:61
+     - type
+     - 2 write, 3 read, 4 + tag response
+   * - 60:53
+     - dest_x
+     - Destination x
+   * - 52:45
+     - dest_y
+     - Destination y
+   * - 44:33
+     - addr
+     - 12-bit register word address at the destination
+   * - 32
+     - error
+     - Response only: the access failed (as ``pslverr`` would)
+   * - 31:0
+     - data
+     - Write data, read data, or for a read the requester field below
+
+In a read, the data field holds the requester: ``req_x`` in bits 31:24,
+``req_y`` in bits 23:16 and the 2-bit tag in bits 1:0. The other bits are zero.
+The response is sent to (``req_x``, ``req_y``) with the read's address.
+
+Torus links
+-----------
+
+A link is credit-based and never stalls a flit that has been sent. The sender
+holds one credit counter per VC. A flit may be sent on VC v only while that
+counter is above zero, and sending decrements it. The receiver returns one
+credit on ``*_in_credit[v]`` for every flit of VC v that it took into a slot,
+when that slot is freed. At most one credit per VC is returned per cycle, and a
+credit pulse seen by the sender in cycle k can be spent from cycle k+1.
+
+Each output port loads its three counters with the port's programmed initial
+credits (1 to 8, the same for all three VCs) when the port is enabled. The
+receiving input has 8 slots per VC, so the value must not exceed the free slots
+of the neighbour. The round trip on a die link (send, slot write, route,
+departure, credit register, counter update) is five cycles, so 8 credits keep a
+link busy every cycle. Longer links need the same 8 credits and lose rate in
+proportion (rate is about credits / round trip).
+
+A credit that would raise a counter above the initial credits is ignored and
+counted (``CREDIT_OVERFLOW``).
+
+Flits that a receiver takes into a slot always return their credit, also when
+they are dropped later at the route stage. Flits that take no slot return no
+credit: a flit with VC 3, a flit arriving at a disabled port, and a flit that
+finds no free slot of its VC.
+
+VC rules on the links:
+
+* VC0 and VC1 carry spikes and flush tokens. VC2 carries management flits.
+  Another type on a VC is dropped and counted (``BAD_TYPE``).
+* The link leaving a ring's last tile is the dateline: east at
+  x = width-1, west at x = 0, north at y = height-1, south at y = 0. The same
+  link, seen from the receiving end, is a dateline input (west input at x = 0,
+  east input at x = width-1, south input at y = 0, north input at y = height-1).
+* VC0 on a dateline link is dead. Nothing is sent on it, and a flit arriving on
+  it is dropped and counted (``DEAD_CHANNEL``).
+
+Critical bubble on VC2
+~~~~~~~~~~~~~~~~~~~~~~
+
+Management flits use one VC, so every ring (one direction of one row or one
+column) keeps one free VC2 slot marked as its critical bubble. The output port
+that holds the credit of that slot holds the mark. The rules are:
+
+* When a port is enabled, its output takes the mark if it is a dateline output.
+  Every other output starts without it.
+* A VC2 flit entering a ring (from the local input, or turning from the x ring
+  into the y ring) may leave only if the output has a VC2 credit that is not the
+  mark (VC2 credits > 1 when the output holds the mark, > 0 otherwise).
+* A VC2 flit continuing straight may take any VC2 credit. When the only VC2
+  credit left is the mark, the flit takes it, the output loses the mark, and the
+  input that the flit leaves returns that slot's credit with the bubble bit set.
+* A credit pulse on VC2 with the bubble bit set gives the receiving output the
+  mark. A bubble bit without a VC2 credit pulse is ignored.
+
+Local port
+----------
+
+Injection
+~~~~~~~~~
+
+``inj_tready`` comes from a register. A beat is accepted when ``inj_tvalid``
+and ``inj_tready`` are both high. The router overwrites ``src_x`` and ``src_y``
+of every accepted spike with its own coordinates. ``inj_tready`` is high when
+all of these hold:
+
+* reset has ended and ``CTRL.ENABLE`` is set,
+* the local input has a free VC0 slot for the beat,
+* the management unit does not own the slot write in this cycle (it asks a cycle
+  ahead, and ``inj_tready`` is low in the cycle its flit is written),
+* the core is not held for a release (below).
+
+The core may inject spikes and flush tokens. Other types are dropped and
+counted (``BAD_TYPE``). The router keeps an injection parity, 0 after reset.
+A spike or token whose parity differs from it is dropped and counted
+(``INJ_PARITY``). An accepted token flips the injection parity, and from the
+next cycle ``inj_tready`` stays low until this tile's ``release_strobe`` for
+that token's parity. The core therefore cannot start step t+1 before its own
+release of step t. Writing ``FLUSH.PARITY`` also sets the injection parity.
+
+Ejection and release
+~~~~~~~~~~~~~~~~~~~~
+
+Spikes for this tile enter a 4-entry ejection queue. The head is presented on
+``ej_tdata`` with ``ej_tvalid`` and follows the AXI4-Stream rules (stable until
+accepted). The flit is the spike as injected, with the source coordinates
+stamped at the source tile. When the flush unit releases a step, a release
+marker enters the queue behind the spikes already in it. When the marker
+reaches the head, ``release_strobe`` pulses for one cycle with
+``release_parity`` and the marker leaves without waiting for ``ej_tready``.
+``ej_tvalid`` is low while the marker is at the head. Spikes of the next step
+may be queued behind the marker.
+
+Routing
+-------
+
+Each input routes its flits in arrival order, across all its VCs, at most one
+per cycle.
+
+Spikes
+~~~~~~
+
+The spike's tree ID indexes the route table. An entry is a 5-bit output mask
+(bit 0 east, bit 1 west, bit 2 north, bit 3 south, bit 4 local). The router
+removes each branch that breaks a rule below, counts each removed branch, and
+chooses the output VC of each remaining branch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Output
+     - Outcome
+   * - any
+     - local
+     - legal
+   * - local
+     - torus
+     - legal, VC1 on a dateline link, else VC0
+   * - x port
+     - same port (U-turn)
+     - removed (``TURN``)
+   * - y port
+     - same port (U-turn)
+     - removed (``TURN``)
+   * - y port
+     - x port
+     - removed (``TURN``)
+   * - x port
+     - y port
+     - legal, VC1 on a dateline link, else VC0
+   * - torus, VC0
+     - opposite port (straight)
+     - legal, VC1 on a dateline link, else VC0
+   * - torus, VC1
+     - opposite port, not a dateline link
+     - legal, VC1
+   * - torus, VC1
+     - opposite port, dateline link
+     - removed (``TURN``)
+   * - any
+     - disabled torus port
+     - removed (``DISABLED_BRANCH``)
+
+A spike with no branch left is dropped and counted (``NO_BRANCH``). Branch
+checks are applied in the order of the table, and a branch is counted once,
+under the first rule that removes it. Flush tokens are absorbed at the input
+where they arrive and are never forwarded (see Timestep flush).
+
+Management flits
+~~~~~~~~~~~~~~~~
+
+Management flits route by destination, x first, around each ring the shorter
+way. With dx = (dest_x - x) mod width, the flit goes east when 2 dx <= width
+and west otherwise, and the same in y with north and south. When dx and dy are
+both zero it goes to the local management unit. A destination with
+``dest_x > width-1`` or ``dest_y > height-1``, or a next hop through a
+disabled port, drops the flit and counts it (``UNDELIVERABLE``).
+
+Latency
+-------
+
+Latency is counted from the cycle a flit is valid at an input (link valid, or
+the injection handshake) to the cycle it is valid at an output (link valid, or
+``ej_tvalid``). On an idle router (empty slots, no table write, credits and
+ejection space available) a spike crosses in exactly 3 cycles from every input
+to every output, including local to local, and every branch of a multicast
+spike leaves in the same cycle.
+
+Allocation and ordering
+-----------------------
+
+Spikes of one step have no order among themselves. The testbench compares
+deliveries as a multiset per step. Management flits keep their order between
+any source and destination. The guarantees that hold under contention are:
+
+* Each input sends one slot per cycle. A multicast slot leaves on every output
+  that was granted to its input in that cycle and on which its own VC has room,
+  and its other branches wait. A blocked branch never holds its siblings or the
+  other slots of its input.
+* Every output serves its requesting inputs round robin, with a pointer per VC
+  and round robin between the VCs that request. A requesting input is served
+  within a bounded number of cycles while its output keeps receiving credits.
+* VC2 flits leave each input in arrival order.
+
+Timestep flush
+--------------
+
+A core injects its spikes of step t with parity t mod 2 and then one flush
+token of the same parity. The router tells the core with ``release_strobe``
+when every spike of step t addressed to it has been ejected. Every spike of
+step t for this tile is presented on ``ej_tdata`` before the release of step t,
+and none after it.
+
+Channels
+~~~~~~~~
+
+The input channels are the eight torus channels (port, VC0 or VC1) and the
+local injection. The output channels are the eight torus channels and the
+release. A channel is live when its port is enabled and it is not VC0 on a
+dateline link. Only live channels take part in the rules below.
+
+An output channel (o, v) depends on input channel (i, w) when a spike arriving
+on (i, w) can legally leave on o with VC v by the branch rules above. Every
+output channel depends on the local injection. The release depends on every
+live input channel.
+
+Rules
+~~~~~
+
+Each router holds a current parity P (0 after reset) and, per input channel and
+parity, a token flag.
+
+#. A token of parity p arriving on input channel c sets the flag of (c, p) when
+   it is routed. Earlier flits of its input are routed before it, so they are
+   already seen as waiting. A token whose flag is already set is counted
+   (``TOKEN_REPEAT``) and has no effect.
+#. A torus output channel sends a token of parity P when it has not sent one
+   since P last changed, every channel it depends on has its flag of P set, no
+   routed spike of parity P waits with a branch to it, and it has a credit. The
+   token takes the output link in that cycle, ahead of any flit. VC0 goes
+   before VC1 when both are ready on one port.
+#. The release fires for parity P under the same conditions, with the
+   ejection queue taking the place of the credit. It puts the release marker
+   into the ejection queue.
+#. When every live output channel and the release have sent P, the router
+   clears all flags of P and all sent marks, and P flips (retire).
+
+Only the current parity is ever emitted. An output channel therefore cannot
+send the token of step t+1 before its own router has retired step t, and
+together with the injection hold this keeps the network within two steps. When
+a tile releases step t, every tile with a route to it has retired step t-1, so
+no spike of step t-1 is left anywhere and the spikes in flight belong to steps
+t and t+1 only. Spikes of step t+1 may pass pending tokens of step t, both in
+slots and in the ejection queue.
+
+A step with no spikes completes like any other: the cores inject only their
+tokens.
+
+Management
+----------
+
+APB
+~~~
+
+APB addresses are byte addresses. The register word address is
+``paddr[13:2]``, the same 12-bit address carried by management flits.
+``paddr[1:0]`` is ignored. ``pprot`` is ignored. ``pready`` is low while the
+router is in reset. An access to a control register completes in its first
+access cycle. An access to the table window waits (``pready`` low) until the
+table has taken it, which is at least one extra cycle for a write and two for
+a read. Byte strobes apply to every writable register: a byte whose strobe is
+low keeps its value.
+
+An access is answered with ``pslverr`` and has no effect when it reads or
+writes an unmapped address, writes a read-only register, or breaks a lock in
+the register table below. A write to the counter registers is not an error.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Word
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x46410100 (block ID and version 1.0)
+   * - 0x001
+     - ``CTRL``
+     - RW
+     - [0] ``ENABLE``: open local injection. Reset 0
+   * - 0x002
+     - ``POSITION``
+     - RW, lock A
+     - [7:0] x, [15:8] y. Reset 0
+   * - 0x003
+     - ``SIZE``
+     - RW, lock A
+     - [7:0] width-1, [15:8] height-1. Reset 0
+   * - 0x004
+     - ``PORT_ENABLE``
+     - RW
+     - [0] east, [1] west, [2] north, [3] south. Reset 0
+   * - 0x005
+     - ``CREDITS``
+     - RW, lock B
+     - Initial credits, 4 bits each: [3:0] east, [7:4] west, [11:8] north,
+       [15:12] south. Legal values 1 to 8. Reset 0x8888
+   * - 0x006
+     - ``FLUSH``
+     - RW, lock C
+     - [0] ``PARITY``: current flush parity. [1] ``HOLD`` (RO): the core is
+       held for a release. [2] ``EMPTY`` (RO): the router holds no flit.
+       [3] ``INJ_PARITY`` (RO). [24:16] ``SENT`` (RO): output channels that
+       sent the current parity (bit 2o+v for torus channel (o, v), bit 8 the
+       release)
+   * - 0x007
+     - ``FLUSH_FLAGS``
+     - RO
+     - [8:0] flags of parity 0, [24:16] flags of parity 1 (bit 2i+w for input
+       channel (i, w), bit 8 the local injection)
+   * - 0x008
+     - ``REMOTE_DEST``
+     - RW
+     - [7:0] x, [15:8] y
+   * - 0x009
+     - ``REMOTE_ADDR``
+     - RW
+     - [11:0] register word address at the destination
+   * - 0x00A
+     - ``REMOTE_WDATA``
+     - RW
+     - Write data
+   * - 0x00B
+     - ``REMOTE_CMD``
+     - WO
+     - [0] start write, [1] start read, [2] abort. Reads as 0
+   * - 0x00C
+     - ``REMOTE_STATUS``
+     - RO
+     - [0] busy, [1] done, [2] error, [3] timeout, [7:4] tags held by timed-out
+       reads
+   * - 0x00D
+     - ``REMOTE_RDATA``
+     - RO
+     - Data of the last completed read
+   * - 0x00E
+     - ``REMOTE_TIMEOUT``
+     - RW
+     - [23:0] read timeout in cycles, 0 for none. Reset 0x010000
+   * - 0x010
+     - ``ERR_STATUS``
+     - RW1C
+     - One sticky bit per error class. Writing 1 clears a bit
+   * - 0x020 + n
+     - ``ERR_COUNT``\ n
+     - RO, write clears
+     - [15:0] saturating count of error class n. Any write clears it
+   * - 0x400 to 0x7FF
+     - ``TABLE``
+     - RW
+     - Route table window. Word w holds entries 4w to 4w+3, entry 4w+k in
+       byte k, mask in bits 4:0 of the byte. Bits 7:5 read as 0
+
+The locks are:
+
+* Lock A: writable only while every torus port is disabled.
+* Lock B: a write may change the field of a disabled port only, and every field
+  must stay within 1 to 8.
+* Lock C: ``PARITY`` is writable only while every torus port is disabled and
+  ``EMPTY`` is set. Writing it clears all token flags and sent marks and sets
+  the injection parity to the same value.
+
+The route table is not reset. Software writes every entry it uses before the
+first spike of that tree.
+
+Route table writes
+~~~~~~~~~~~~~~~~~~
+
+An APB write to the table window writes the entries whose byte strobe is set. A
+remote write carries no strobes, so it writes each entry whose byte has bit 7
+set, and leaves the others unchanged. A remote writer can therefore change one
+entry of a word without reading the word first. Every write is atomic per
+entry: a spike sees an entry wholly before or wholly after the write. A spike
+routed before the write takes effect uses the old entry, and one routed after
+uses the new entry. The order between a table write and spikes that arrive
+within three cycles of the write's completion is free.
+
+Remote access
+~~~~~~~~~~~~~
+
+Software reaches another tile's registers with the remote access registers.
+It writes ``REMOTE_DEST``, ``REMOTE_ADDR`` and, for a write, ``REMOTE_WDATA``,
+then writes ``REMOTE_CMD``. One remote access is in flight per tile.
+
+* A write command sends a posted write. ``busy`` is set until the flit has been
+  handed to the local input, then ``done`` is set.
+* A read command sends a read with the next free tag of a rotating 2-bit
+  counter. ``busy`` stays set until the matching response arrives, then
+  ``done`` is set, ``REMOTE_RDATA`` holds the data and ``error`` holds the
+  response's error flag.
+* A response matches when its tag and address equal those of the read in
+  flight. Any other response is dropped and counted (``STRAY_RESPONSE``).
+* A read that sees no response within ``REMOTE_TIMEOUT`` cycles ends with
+  ``timeout`` and ``done`` set. Its tag stays out of use until its late
+  response arrives (then counted as stray and dropped) or software writes
+  ``abort``. A late response can never complete a later read.
+* A command with a destination outside this tile's ``SIZE`` is refused: no flit
+  is sent, and ``done`` and ``error`` are set. A read when all four tags are
+  held is refused the same way.
+* A start command while ``busy`` is set answers ``pslverr``. ``abort`` clears
+  ``busy`` and frees every held tag.
+* Starting a command clears ``done``, ``error`` and ``timeout``.
+
+The responder of every tile queues up to 4 requests and executes them in order
+on the same register block as APB. A remote write that APB would answer with
+``pslverr`` has no effect and is counted (``REMOTE_REJECT``). A read sends a
+response with the data and with ``error`` set where APB would answer
+``pslverr``. APB and the responder take turns on the register block. When both
+are ready in the same cycle, APB goes first and both take effect, in that
+order.
+
+Responses are consumed in the cycle they reach the local output, so a response
+never waits behind requests. Requests need a free entry in the queue. Software
+must keep at most 4 requests outstanding toward any one tile. Posted writes
+count as outstanding until they have been executed. This rule keeps requests
+and responses on VC2 free of deadlock.
+
+Errors
+------
+
+Every error is counted and never hangs the router. Each class has a sticky bit
+in ``ERR_STATUS`` and a 16-bit saturating counter. Several events in one cycle
+count separately.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 72
+
+   * - n
+     - Class
+     - Event and action
+   * - 0
+     - ``TURN``
+     - A spike branch is removed for a U-turn, a Y-to-X turn or a second
+       dateline crossing on VC1
+   * - 1
+     - ``DISABLED_BRANCH``
+     - A spike branch toward a disabled port is removed, at the route stage or
+       when the port is disabled while the branch waits
+   * - 2
+     - ``NO_BRANCH``
+     - A spike with no branch left is dropped
+   * - 3
+     - ``BAD_VC``
+     - A flit with VC 3 is dropped (no credit returned)
+   * - 4
+     - ``BAD_TYPE``
+     - A flit of the wrong type for its VC, or a management type from the
+       core, is dropped
+   * - 5
+     - ``DEAD_CHANNEL``
+     - A flit on a disabled port (no credit returned) or on VC0 of a dateline
+       input is dropped
+   * - 6
+     - ``UNDELIVERABLE``
+     - A management flit to a destination outside the torus or through a
+       disabled port is dropped
+   * - 7
+     - ``CREDIT_OVERFLOW``
+     - A credit that would exceed the initial credits is ignored
+   * - 8
+     - ``TOKEN_REPEAT``
+     - A token whose flag is already set has no effect
+   * - 9
+     - ``SLOT_OVERFLOW``
+     - A flit that finds no free slot of its VC is dropped (no credit returned)
+   * - 10
+     - ``STRAY_RESPONSE``
+     - A management response that matches no read in flight is dropped
+   * - 11
+     - ``INJ_PARITY``
+     - A spike or token from the core with the wrong parity is dropped
+   * - 12
+     - ``REMOTE_REJECT``
+     - A remote write that APB would refuse has no effect
+
+Reset and configuration
+-----------------------
+
+While ``rst_n`` is low every output is low, no input is sampled, and flits
+that arrive are lost. After reset every port is disabled, every credit counter
+is zero, the current and injection parities are 0, ``CTRL.ENABLE`` is clear
+and the route table keeps whatever it held. APB can be used in the first cycle
+after reset. A flit arriving in that cycle finds its port disabled and is
+dropped and counted. An injection in that cycle is not accepted
+(``inj_tready`` is low until ``CTRL.ENABLE`` is set).
+
+The bring-up order is: write ``POSITION``, ``SIZE``, ``CREDITS`` and the table
+entries, enable the ports on both sides of every link, then set
+``CTRL.ENABLE``. In a dimension of size 1 both ports of that dimension must
+stay disabled.
+
+Disabling a port makes it safe to enable again against a fresh neighbour.
+Branches waiting for that output are removed and counted
+(``DISABLED_BRANCH``), flits held in its input are discarded without returning
+credits, arriving flits are dropped and counted (``DEAD_CHANNEL``), and credit
+pulses are ignored. Enabling a port loads its credits and, on a dateline
+output, gives it the ring's critical bubble.
+
+Apart from the rejoin procedure below, coordinates, torus size, port enables
+and credits change only between steps, while no flit is in flight on the
+affected ports. Table entries can be written at any time.
+
+Reset of one router
+~~~~~~~~~~~~~~~~~~~
+
+A router reset while its neighbours run loses every flit it holds. Its
+neighbours see its link outputs and credit returns go low. To bring it back:
+
+#. Every core stops after one common release of step t, and software waits
+   until no remote access is in flight, so VC2 is empty.
+#. Every router of the reset router's row and column disables its ports in
+   those rings. This clears every critical bubble of those rings.
+#. The router is reset and programmed again, and its ``FLUSH.PARITY`` is set
+   to the parity of step t+1.
+#. The ports are enabled again on both sides of every link. The dateline
+   outputs give each ring exactly one critical bubble again.
+#. The cores resume with step t+1.
+
+Conflicts
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - A flush token and a granted flit for one output in one cycle
+     - The token leaves, the flit waits
+   * - Tokens ready on VC0 and VC1 of one output
+     - VC0 leaves first
+   * - The release marker and a spike for the local output in one cycle
+     - The marker enters the queue, the spike waits
+   * - Two slots of one VC freed in one cycle (route-stage drop or token, and a
+       departure)
+     - Both credits are returned, one per cycle
+   * - A credit pulse and a send on one VC in one cycle
+     - Both take effect
+   * - Two inputs requesting one output
+     - One is granted, round robin
+   * - A multicast slot and another slot of its input
+     - One slot per input per cycle. The other slot waits
+   * - A table write and the lookup of the same entry
+     - The lookup sees the old or the new entry whole
+   * - APB and a remote request on the register block in one cycle
+     - APB first, then the remote request
+   * - A management flit and a core beat for the local input in one cycle
+     - The management flit is written, ``inj_tready`` is low

@@ -1,0 +1,8 @@
+rtl/fa_input_port_chk.sv
+rtl/fa_route_unit_chk.sv
+rtl/fa_route_table_chk.sv
+rtl/fa_mc_alloc_chk.sv
+rtl/fa_output_port_chk.sv
+rtl/fa_flush_unit_chk.sv
+rtl/fa_local_port_chk.sv
+rtl/fa_mgmt_chk.sv

@@ -1,0 +1,14 @@
+// Crossbar to the ejection queue of the local port
+
+interface fa_ej_if;
+  import fa_pkg::*;
+
+  logic                 room;
+  logic                 push_valid;
+  logic [FlitWidth-1:0] push_flit;
+
+  modport eject(output room, input push_valid, input push_flit);
+  modport alloc(input room);
+  modport flush(input room);
+  modport xbar(output push_valid, output push_flit);
+endinterface

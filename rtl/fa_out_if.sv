@@ -1,0 +1,26 @@
+// Torus output port: credit state out, crossbar flit in
+
+interface fa_out_if;
+  import fa_pkg::*;
+
+  // Credit state, driven by the output port
+  logic [   NumVcs-1:0] cred_avail;
+  logic                 cred_nonmark;
+
+  // Flit from the crossbar
+  logic                 send_valid;
+  logic [  VcWidth-1:0] send_vc;
+  logic [FlitWidth-1:0] send_flit;
+
+  modport port(
+      output cred_avail,
+      output cred_nonmark,
+      input send_valid,
+      input send_vc,
+      input send_flit
+  );
+
+  modport alloc(input cred_avail, input cred_nonmark);
+  modport flush(input cred_avail);
+  modport xbar(output send_valid, output send_vc, output send_flit);
+endinterface

@@ -1,0 +1,25 @@
+-Irtl
+rtl/fa_pkg.sv
+rtl/fa_link_if.sv
+rtl/fa_route_if.sv
+rtl/fa_slot_if.sv
+rtl/fa_xbar_if.sv
+rtl/fa_out_if.sv
+rtl/fa_tok_if.sv
+rtl/fa_ej_if.sv
+rtl/fa_mq_if.sv
+rtl/fa_inj_if.sv
+rtl/fa_table_if.sv
+rtl/fa_flush_src_if.sv
+rtl/fa_flush_csr_if.sv
+rtl/fa_sram_sp.sv
+rtl/fa_route_table.sv
+rtl/fa_route_unit.sv
+rtl/fa_input_port.sv
+rtl/fa_mc_alloc.sv
+rtl/fa_crossbar.sv
+rtl/fa_output_port.sv
+rtl/fa_flush_unit.sv
+rtl/fa_local_port.sv
+rtl/fa_mgmt.sv
+rtl/fa_router.sv

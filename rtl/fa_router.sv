@@ -1,0 +1,265 @@
+// Fritillary-AER router top level
+
+module fa_router
+  import fa_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // East link
+    input  logic                 east_in_valid,
+    input  logic [  VcWidth-1:0] east_in_vc,
+    input  logic [FlitWidth-1:0] east_in_flit,
+    output logic [   NumVcs-1:0] east_in_credit,
+    output logic                 east_in_bubble,
+    output logic                 east_out_valid,
+    output logic [  VcWidth-1:0] east_out_vc,
+    output logic [FlitWidth-1:0] east_out_flit,
+    input  logic [   NumVcs-1:0] east_out_credit,
+    input  logic                 east_out_bubble,
+
+    // West link
+    input  logic                 west_in_valid,
+    input  logic [  VcWidth-1:0] west_in_vc,
+    input  logic [FlitWidth-1:0] west_in_flit,
+    output logic [   NumVcs-1:0] west_in_credit,
+    output logic                 west_in_bubble,
+    output logic                 west_out_valid,
+    output logic [  VcWidth-1:0] west_out_vc,
+    output logic [FlitWidth-1:0] west_out_flit,
+    input  logic [   NumVcs-1:0] west_out_credit,
+    input  logic                 west_out_bubble,
+
+    // North link
+    input  logic                 north_in_valid,
+    input  logic [  VcWidth-1:0] north_in_vc,
+    input  logic [FlitWidth-1:0] north_in_flit,
+    output logic [   NumVcs-1:0] north_in_credit,
+    output logic                 north_in_bubble,
+    output logic                 north_out_valid,
+    output logic [  VcWidth-1:0] north_out_vc,
+    output logic [FlitWidth-1:0] north_out_flit,
+    input  logic [   NumVcs-1:0] north_out_credit,
+    input  logic                 north_out_bubble,
+
+    // South link
+    input  logic                 south_in_valid,
+    input  logic [  VcWidth-1:0] south_in_vc,
+    input  logic [FlitWidth-1:0] south_in_flit,
+    output logic [   NumVcs-1:0] south_in_credit,
+    output logic                 south_in_bubble,
+    output logic                 south_out_valid,
+    output logic [  VcWidth-1:0] south_out_vc,
+    output logic [FlitWidth-1:0] south_out_flit,
+    input  logic [   NumVcs-1:0] south_out_credit,
+    input  logic                 south_out_bubble,
+
+    // Injection from the core
+    input  logic                 inj_tvalid,
+    output logic                 inj_tready,
+    input  logic [FlitWidth-1:0] inj_tdata,
+
+    // Ejection to the core
+    output logic                 ej_tvalid,
+    input  logic                 ej_tready,
+    output logic [FlitWidth-1:0] ej_tdata,
+
+    // Timestep release
+    output logic release_strobe,
+    output logic release_parity,
+
+    // APB4 configuration
+    input  logic                 psel,
+    input  logic                 penable,
+    input  logic                 pwrite,
+    input  logic [         13:0] paddr,
+    input  logic [DataWidth-1:0] pwdata,
+    input  logic [          3:0] pstrb,
+    input  logic [          2:0] pprot,
+    output logic [DataWidth-1:0] prdata,
+    output logic                 pready,
+    output logic                 pslverr
+);
+
+  cfg_t     cfg;
+  err_inc_t err [NumErrSrc];
+
+  fa_link_if link_in[NumPorts] ();
+  fa_link_if link_out[NumTorus] ();
+  fa_route_if route[NumPorts] ();
+  fa_slot_if slot[NumPorts] ();
+  fa_flush_src_if flush_src[NumPorts] ();
+  fa_table_if table_port[NumPorts] ();
+  fa_out_if out[NumTorus] ();
+  fa_xbar_if xbar ();
+  fa_tok_if tok ();
+  fa_ej_if ej ();
+  fa_mq_if mq ();
+  fa_inj_if minj ();
+  fa_flush_csr_if flush_csr ();
+
+  // Link pins
+  assign link_in[PortEast].valid    = east_in_valid;
+  assign link_in[PortEast].vc       = east_in_vc;
+  assign link_in[PortEast].flit     = east_in_flit;
+  assign east_in_credit             = link_in[PortEast].credit;
+  assign east_in_bubble             = link_in[PortEast].bubble;
+  assign east_out_valid             = link_out[PortEast].valid;
+  assign east_out_vc                = link_out[PortEast].vc;
+  assign east_out_flit              = link_out[PortEast].flit;
+  assign link_out[PortEast].credit  = east_out_credit;
+  assign link_out[PortEast].bubble  = east_out_bubble;
+
+  assign link_in[PortWest].valid    = west_in_valid;
+  assign link_in[PortWest].vc       = west_in_vc;
+  assign link_in[PortWest].flit     = west_in_flit;
+  assign west_in_credit             = link_in[PortWest].credit;
+  assign west_in_bubble             = link_in[PortWest].bubble;
+  assign west_out_valid             = link_out[PortWest].valid;
+  assign west_out_vc                = link_out[PortWest].vc;
+  assign west_out_flit              = link_out[PortWest].flit;
+  assign link_out[PortWest].credit  = west_out_credit;
+  assign link_out[PortWest].bubble  = west_out_bubble;
+
+  assign link_in[PortNorth].valid   = north_in_valid;
+  assign link_in[PortNorth].vc      = north_in_vc;
+  assign link_in[PortNorth].flit    = north_in_flit;
+  assign north_in_credit            = link_in[PortNorth].credit;
+  assign north_in_bubble            = link_in[PortNorth].bubble;
+  assign north_out_valid            = link_out[PortNorth].valid;
+  assign north_out_vc               = link_out[PortNorth].vc;
+  assign north_out_flit             = link_out[PortNorth].flit;
+  assign link_out[PortNorth].credit = north_out_credit;
+  assign link_out[PortNorth].bubble = north_out_bubble;
+
+  assign link_in[PortSouth].valid   = south_in_valid;
+  assign link_in[PortSouth].vc      = south_in_vc;
+  assign link_in[PortSouth].flit    = south_in_flit;
+  assign south_in_credit            = link_in[PortSouth].credit;
+  assign south_in_bubble            = link_in[PortSouth].bubble;
+  assign south_out_valid            = link_out[PortSouth].valid;
+  assign south_out_vc               = link_out[PortSouth].vc;
+  assign south_out_flit             = link_out[PortSouth].flit;
+  assign link_out[PortSouth].credit = south_out_credit;
+  assign link_out[PortSouth].bubble = south_out_bubble;
+
+  // Inputs and route units
+  for (genvar port = 0; port < NumPorts; port++) begin : g_input
+    fa_input_port #(
+        .PortId(port)
+    ) u_input_port (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .cfg      (cfg),
+        .link     (link_in[port]),
+        .route    (route[port]),
+        .slot     (slot[port]),
+        .flush_src(flush_src[port]),
+        .err      (err[ErrSrcInput+port])
+    );
+
+    fa_route_unit #(
+        .PortId(port)
+    ) u_route_unit (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .cfg       (cfg),
+        .route     (route[port]),
+        .table_port(table_port[port]),
+        .flush_src (flush_src[port]),
+        .err       (err[ErrSrcRoute+port])
+    );
+  end
+
+  // Allocation and switching
+  fa_mc_alloc u_mc_alloc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .slot (slot),
+      .out  (out),
+      .ej   (ej),
+      .mq   (mq),
+      .tok  (tok),
+      .xbar (xbar)
+  );
+
+  fa_crossbar u_crossbar (
+      .xbar(xbar),
+      .slot(slot),
+      .out (out),
+      .ej  (ej),
+      .mq  (mq)
+  );
+
+  // Torus outputs
+  for (genvar port = 0; port < NumTorus; port++) begin : g_output
+    fa_output_port #(
+        .PortId(port)
+    ) u_output_port (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .cfg  (cfg),
+        .out  (out[port]),
+        .tok  (tok),
+        .link (link_out[port]),
+        .err  (err[ErrSrcOutput+port])
+    );
+  end
+
+  // Timestep flush
+  fa_flush_unit u_flush_unit (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .flush_src(flush_src),
+      .out      (out),
+      .ej       (ej),
+      .tok      (tok),
+      .csr      (flush_csr),
+      .err      (err[ErrSrcFlush])
+  );
+
+  // Local port
+  fa_local_port u_local_port (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .inj_tvalid    (inj_tvalid),
+      .inj_tready    (inj_tready),
+      .inj_tdata     (inj_tdata),
+      .ej_tvalid     (ej_tvalid),
+      .ej_tready     (ej_tready),
+      .ej_tdata      (ej_tdata),
+      .release_strobe(release_strobe),
+      .release_parity(release_parity),
+      .link          (link_in[PortLocal]),
+      .minj          (minj),
+      .ej            (ej),
+      .tok           (tok),
+      .csr           (flush_csr),
+      .err           (err[ErrSrcLocal])
+  );
+
+  // Management
+  fa_mgmt u_mgmt (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .psel      (psel),
+      .penable   (penable),
+      .pwrite    (pwrite),
+      .paddr     (paddr),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .pprot     (pprot),
+      .prdata    (prdata),
+      .pready    (pready),
+      .pslverr   (pslverr),
+      .cfg       (cfg),
+      .table_port(table_port),
+      .minj      (minj),
+      .mq        (mq),
+      .csr       (flush_csr),
+      .err_in    (err)
+  );
+
+endmodule

@@ -125,8 +125,7 @@ package fa_pkg;
   localparam int unsigned ErrSrcOutput = 2 * NumPorts;
   localparam int unsigned ErrSrcLocal = 2 * NumPorts + NumTorus;
   localparam int unsigned ErrSrcFlush = ErrSrcLocal + 1;
-  localparam int unsigned ErrSrcMgmt = ErrSrcFlush + 1;
-  localparam int unsigned NumErrSrc = ErrSrcMgmt + 1;
+  localparam int unsigned NumErrSrc = ErrSrcFlush + 1;
 
   // Register word addresses (byte address bits 13:2)
   localparam logic [RegAddrWidth-1:0] RegId = 12'h000;

@@ -21,5 +21,9 @@ rtl/fa_crossbar.sv
 rtl/fa_output_port.sv
 rtl/fa_flush_unit.sv
 rtl/fa_local_port.sv
+rtl/fa_mgmt_errors.sv
+rtl/fa_mgmt_regs.sv
+rtl/fa_mgmt_remote.sv
+rtl/fa_mgmt_responder.sv
 rtl/fa_mgmt.sv
 rtl/fa_router.sv

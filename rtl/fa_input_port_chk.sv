@@ -1,0 +1,165 @@
+// Assertions for fa_input_port, bound into every instance
+
+module fa_input_port_chk
+  import fa_pkg::*;
+#(
+    parameter int unsigned PortId = 0
+) (
+    input logic                                                               clk,
+    input logic                                                               rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // The checker reads only part of each interface
+          fa_link_if.rx                                                       link,
+          fa_route_if.port                                                    route,
+          fa_slot_if.port                                                     slot,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                                               port_on,
+    input logic                                                               arr_take,
+    input logic            [         SlotWidth-1:0]                           arr_slot,
+    input logic            [          NumSlots-1:0]                           occ_q,
+    input logic            [          NumSlots-1:0]                           routed_q,
+    input logic            [          NumSlots-1:0]                           slot_free,
+    input logic                                                               sel_hit_valid,
+    input logic            [$clog2(NumSlots+1)-1:0]                           order_cnt_q,
+    input logic            [            NumVcs-1:0][$clog2(SlotsPerVc+1)-1:0] return_cnt_q
+);
+
+  localparam int unsigned Vc2Base = Vc2 * SlotsPerVc;
+  localparam int unsigned SeqWidth = 32;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Per VC pool occupancy
+  logic [NumVcs-1:0][SlotWidth-1:0] pool_occ;
+
+  always_comb begin
+    for (int vc = 0; vc < NumVcs; vc++) begin
+      pool_occ[vc] = SlotWidth'($countones(occ_q[vc*SlotsPerVc+:SlotsPerVc]));
+    end
+  end
+
+  // Slot writes
+  a_write_free_slot :
+  assert property (disable iff (!rst_n) arr_take |-> !occ_q[arr_slot]);
+
+  a_write_own_pool :
+  assert property (disable iff (!rst_n) arr_take |-> (arr_slot[SlotWidth-1-:VcWidth] == link.vc));
+
+  if (PortId == PortLocal) begin : g_local_vc1
+    a_local_no_vc1 :
+    assert property (disable iff (!rst_n) occ_q[Vc1*SlotsPerVc+:SlotsPerVc] == '0);
+  end
+
+  a_disable_discards :
+  assert property (disable iff (!rst_n) !port_on |=> (occ_q == '0) && (return_cnt_q == '0));
+
+  // Credit return
+  for (genvar vc = 0; vc < NumVcs; vc++) begin : g_credit
+    logic [SlotWidth-1:0] taken_q;
+
+    // Flits taken into a slot and not yet returned as a pulse
+    always_ff @(posedge clk) begin
+      if (!rst_n || !port_on) begin
+        taken_q <= '0;
+      end else begin
+        taken_q <= taken_q + SlotWidth'(arr_take && (arr_slot[SlotWidth-1-:VcWidth] == vc))
+                   - SlotWidth'(link.credit[vc]);
+      end
+    end
+
+    a_pool_bound :
+    assert property (disable iff (!rst_n) 32'(pool_occ[vc]) + 32'(return_cnt_q[vc]) <= SlotsPerVc);
+
+    a_credit_balance :
+    assert property (disable iff (!rst_n) port_on && $past(
+        port_on && rst_n
+    ) |-> taken_q == pool_occ[vc] + SlotWidth'(return_cnt_q[vc]) + SlotWidth'(link.credit[vc]));
+
+    a_two_frees_returned :
+    assert property (disable iff (!rst_n || !port_on) $countones(
+        slot_free[vc*SlotsPerVc+:SlotsPerVc]
+    ) == 2 && return_cnt_q[vc] == '0 |=> link.credit[vc] ##1 link.credit[vc]);
+  end
+
+  a_bubble_with_credit :
+  assert property (disable iff (!rst_n) link.bubble |-> link.credit[Vc2]);
+
+  // Route results and the arrival-order queue
+  a_result_for_waiting_slot :
+  assert property (disable iff (!rst_n) route.res_valid && port_on && $past(
+      port_on && rst_n
+  ) |-> occ_q[route.res_slot] && !routed_q[route.res_slot]);
+
+  a_order_bound :
+  assert property (disable iff (!rst_n) 32'(order_cnt_q) <= NumSlots);
+
+  a_order_count :
+  assert property (disable iff (!rst_n) port_on && $past(
+      port_on && rst_n
+  ) |-> 32'(order_cnt_q) + 32'($past(
+      route.rq_valid && route.rq_take
+  )) == $countones(
+      occ_q & ~routed_q
+  ));
+
+  a_offer_occupied :
+  assert property (disable iff (!rst_n) route.rq_valid && (order_cnt_q != '0) |->
+      occ_q[route.rq_slot] && !routed_q[route.rq_slot]);
+
+  // Departures
+  a_depart_pending :
+  assert property (disable iff (!rst_n) sel_hit_valid |->
+      (slot.depart != '0) && ((slot.depart & ~slot.pend[slot.sel_slot]) == '0));
+
+  logic [NumSlots-1:0] pend_any;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) pend_any[s] = (slot.pend[s] != '0);
+  end
+
+  a_unrouted_hidden :
+  assert property (disable iff (!rst_n) (pend_any & ~routed_q) == '0);
+
+  // VC2 exposes its head only, and leaves in arrival order
+  logic [SlotsPerVc-1:0] vc2_exposed;
+  logic [  SeqWidth-1:0] vc2_seq_cnt_q;
+  logic [  SeqWidth-1:0] vc2_seq_q     [SlotsPerVc];
+  logic                  vc2_in_order;
+
+  always_comb begin
+    for (int idx = 0; idx < SlotsPerVc; idx++) begin
+      vc2_exposed[idx] = (slot.pend[Vc2Base+idx] != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vc2_seq_cnt_q <= '0;
+    end else if (arr_take && (arr_slot >= SlotWidth'(Vc2Base))) begin
+      vc2_seq_cnt_q <= vc2_seq_cnt_q + 1'b1;
+      vc2_seq_q[arr_slot[SlotIdxWidth-1:0]] <= vc2_seq_cnt_q;
+    end
+  end
+
+  always_comb begin
+    vc2_in_order = 1'b1;
+    if (slot.sel_slot >= SlotWidth'(Vc2Base)) begin
+      for (int idx = 0; idx < SlotsPerVc; idx++) begin
+        if (occ_q[Vc2Base+idx] && (SlotWidth'(Vc2Base + idx) != slot.sel_slot) &&
+            (vc2_seq_q[idx] < vc2_seq_q[slot.sel_slot[SlotIdxWidth-1:0]])) begin
+          vc2_in_order = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_vc2_one_exposed :
+  assert property (disable iff (!rst_n) $onehot0(vc2_exposed));
+
+  a_vc2_order :
+  assert property (disable iff (!rst_n) sel_hit_valid |-> vc2_in_order);
+
+endmodule
+
+bind fa_input_port fa_input_port_chk #(.PortId(PortId)) u_input_port_chk (.*);

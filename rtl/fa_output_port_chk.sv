@@ -1,0 +1,106 @@
+// Output port checker, bound into every fa_output_port
+
+module fa_output_port_chk
+  import fa_pkg::*;
+(
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    enabled,
+    input logic                                    enabled_q,
+    input logic                                    dateline,
+    input logic [CreditWidth-1:0]                  init_credits,
+    input logic [     NumVcs-1:0][CreditWidth-1:0] count,
+    input logic                                    mark,
+    input logic                                    token,
+    input logic [    VcWidth-1:0]                  token_vc,
+    input logic                                    send_valid,
+    input logic [    VcWidth-1:0]                  send_vc,
+    input logic [     NumVcs-1:0]                  credit,
+    input logic                                    credit_bubble,
+    input logic                                    link_valid,
+    input logic [    VcWidth-1:0]                  link_vc,
+    input logic [            2:0]                  link_type,
+    input logic [ErrIncWidth-1:0]                  overflow_count
+);
+
+  logic               live;
+  logic [VcWidth-1:0] used_vc;
+  logic [ NumVcs-1:0] overflow;
+
+  assign live    = enabled && enabled_q;
+  assign used_vc = token ? token_vc : send_vc;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      overflow[v] = live && credit[v] && (count[v] == init_credits);
+    end
+  end
+
+  a_send_vc :
+  assert property (@(posedge clk) disable iff (!rst_n) send_valid |-> send_vc < VcWidth'(NumVcs));
+
+  a_token_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) token |-> !send_valid);
+
+  a_token_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token && enabled |=> link_valid && link_vc == $past(
+      token_vc
+  ) && link_type == FlitToken);
+
+  a_disabled_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !enabled |=> !link_valid && count == '0 && !mark);
+
+  a_enable_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enabled && !enabled_q |=> count == {NumVcs{$past(
+      init_credits
+  )}} && mark == $past(
+      dateline
+  ));
+
+  a_mark_count :
+  assert property (@(posedge clk) disable iff (!rst_n) mark |-> count[Vc2] != '0);
+
+  a_mark_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live && (token || send_valid) && used_vc == VcWidth'(Vc2) && count[Vc2] == 1 && mark &&
+      !(credit[Vc2] && credit_bubble) |=> !mark);
+
+  a_overflow_count :
+  assert property (@(posedge clk) disable iff (!rst_n) overflow_count == ErrIncWidth'($countones(
+      overflow
+  )));
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+    a_credit_available :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (token || send_valid) && used_vc == VcWidth'(v) |-> count[v] != '0);
+
+    a_count_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) enabled_q |-> count[v] <= init_credits);
+  end
+
+endmodule
+
+bind fa_output_port fa_output_port_chk u_output_port_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .enabled       (enabled),
+    .enabled_q     (enabled_q),
+    .dateline      (dateline),
+    .init_credits  (init_credits),
+    .count         (count),
+    .mark          (mark),
+    .token         (token),
+    .token_vc      ({1'b0, tok.vc1[PortId]}),
+    .send_valid    (out.send_valid),
+    .send_vc       (out.send_vc),
+    .credit        (link.credit),
+    .credit_bubble (link.bubble),
+    .link_valid    (link_valid),
+    .link_vc       (link_vc),
+    .link_type     (link_flit[FlitWidth-1-:3]),
+    .overflow_count(err[ErrCreditOverflow])
+);

@@ -43,11 +43,11 @@ results-reset:
 # Lint: Verilator -Wall and slang on the shipped build, with its checkers
 lint:
 	@mkdir -p $(BUILD)/lint
-	@if $(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(CHK_F) --top-module fa_router \
+	@if $(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(CHK_F) syn/fakeram7_2048x39.v --top-module fa_router \
 	      > $(BUILD)/lint/verilator.log 2>&1; then \
 	   echo "PASS lint-verilator" | tee -a $(RESULTS); \
 	 else cat $(BUILD)/lint/verilator.log; echo "FAIL lint-verilator" | tee -a $(RESULTS); fi
-	@if $(SLANG) -f $(RTL_F) -f $(CHK_F) --top fa_router \
+	@if $(SLANG) -f $(RTL_F) -f $(CHK_F) syn/fakeram7_2048x39.v --top fa_router \
 	      > $(BUILD)/lint/slang.log 2>&1 && ! grep -q "warning:" $(BUILD)/lint/slang.log; then \
 	   echo "PASS lint-slang" | tee -a $(RESULTS); \
 	 else cat $(BUILD)/lint/slang.log; echo "FAIL lint-slang" | tee -a $(RESULTS); fi
@@ -63,7 +63,7 @@ elab:
 define BENCH_RULE
 $(BUILD)/$(1)/tb: $$(TB_$(1)) $$(COMMON_TB) $$(MODELS) $$(REF_SV) $$(REF_C) $$(shell sed -n 's/^\(rtl\/.*\)/\1/p' $(RTL_F) $(CHK_F)) $$(wildcard dv/tb/$(2)/*.sv)
 	@mkdir -p $(BUILD)/$(1)
-	@$(VERILATOR) $(VFLAGS) -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
+	@$(VERILATOR) $(VFLAGS) -Idv/tb/$(2) -Idv/tb/common -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
 	  $$(filter-out $$(TB_$(1)),$$(wildcard dv/tb/$(2)/*.sv)) $$(TB_$(1)) $(abspath $(REF_C)) \
 	  --top-module tb_$(1) --Mdir $(BUILD)/$(1)/obj -o ../tb > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
@@ -87,6 +87,21 @@ test:
 model:
 	@command -v rumur > /dev/null || { apt-get update && apt-get install -y rumur; }
 	@model/run_models.sh $(BUILD)/model
+
+# Synthesis with the stock flow and post-synthesis timing at the slow corner (outside CI)
+ASAP7_LIB   = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_RESULTS = $(abspath $(BUILD)/syn)/results/asap7/fa_router/base
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(BUILD)/syn
+	$(MAKE) -C $(BUILD)/syn -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(abspath $(BUILD)/syn) NUM_CORES=$(JOBS) synth
+	FA_SYN_RESULTS=$(SYN_RESULTS) FA_SDC=$(abspath syn/constraint.sdc) \
+	  FA_WC_LIBS="$$(ls $(ASAP7_LIB)/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_2*.lib.gz \
+	    $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(ASAP7_LIB)/fakeram7_2048x39.lib)" \
+	  sta -no_init -exit syn/timing.tcl 2>&1 | grep -v "Warning 1212" | tee $(BUILD)/syn/timing.rpt
+	@grep -A3 "Chip area for module" $(BUILD)/syn/reports/asap7/fa_router/base/synth_stat.txt | head -3
+	@grep -E "^ +[0-9]+ +[0-9.E+]+ cells" $(BUILD)/syn/reports/asap7/fa_router/base/synth_stat.txt | head -1
 
 clean:
 	rm -rf $(BUILD)

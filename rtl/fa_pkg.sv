@@ -168,6 +168,10 @@ package fa_pkg;
     is_y_port = (port == PortWidth'(PortNorth)) || (port == PortWidth'(PortSouth));
   endfunction
 
+  // The helpers below take the whole configuration to keep call sites short,
+  // so most of its fields are unused in each one.
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // A torus port's link wraps around its ring, in both directions
   function automatic logic is_dateline(input cfg_t cfg, input logic [PortWidth-1:0] port);
     case (port)
@@ -240,6 +244,7 @@ package fa_pkg;
       mgmt_route.port = PortWidth'(PortLocal);
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A VC2 flit continues straight when it leaves opposite the port it came in on
   function automatic logic mgmt_continues(input logic [PortWidth-1:0] in_port,

@@ -1,5 +1,5 @@
 # Whole-design elaboration check: latches, loops, undriven and multiply driven nets
-read_verilog -lib syn/fakeram7_2048x39_bb.v
+read_verilog -lib syn/fakeram7_2048x39.v
 read_slang -f rtl/fa_router.f --top fa_router
 hierarchy -check -top fa_router
 proc

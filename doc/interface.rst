@@ -313,7 +313,8 @@ chooses the output VC of each remaining branch.
      - disabled torus port
      - removed (``DISABLED_BRANCH``)
 
-A spike with no branch left is dropped and counted (``NO_BRANCH``). Branch
+A spike with no branch left, including one whose entry is empty, is dropped
+and counted (``NO_BRANCH``). Branch
 checks are applied in the order of the table, and a branch is counted once,
 under the first rule that removes it. Flush tokens are absorbed at the input
 where they arrive and are never forwarded (see Timestep flush).
@@ -467,7 +468,7 @@ Register map
      - ``FLUSH``
      - RW, lock C
      - [0] ``PARITY``: current flush parity. [1] ``HOLD`` (RO): the core is
-       held for a release. [2] ``EMPTY`` (RO): the router holds no flit.
+       held for a release. [2] ``EMPTY`` (RO): every input slot is free.
        [3] ``INJ_PARITY`` (RO). [24:16] ``SENT`` (RO): output channels that
        sent the current parity (bit 2o+v for torus channel (o, v), bit 8 the
        release)
@@ -525,8 +526,17 @@ The locks are:
 * Lock B: a write may change the field of a disabled port only, and every field
   must stay within 1 to 8.
 * Lock C: ``PARITY`` is writable only while every torus port is disabled and
-  ``EMPTY`` is set. Writing it clears all token flags and sent marks and sets
-  the injection parity to the same value.
+  ``EMPTY`` is set. Writing it clears all token flags and sent marks, sets the
+  injection parity to the same value and ends a hold of the core. The new
+  parity is in effect from the second cycle after the write.
+
+A write breaks lock A or C only when its strobes cover a locked byte (bytes 0
+and 1 of ``POSITION`` and ``SIZE``, byte 0 of ``FLUSH``). A write whose strobes
+cover no locked byte changes nothing and is not an error. Lock B is checked on
+the value after the strobes are applied. ``ERR_STATUS`` honours the strobes,
+and an error event in the same cycle as its clear keeps the bit set. A write to
+an ``ERR_COUNT`` register clears it whatever the strobes. Error events reach
+the counters and status bits within four cycles.
 
 The route table is not reset. Software writes every entry it uses before the
 first spike of that tree.
@@ -566,15 +576,24 @@ then writes ``REMOTE_CMD``. One remote access is in flight per tile.
   is sent, and ``done`` and ``error`` are set. A read when all four tags are
   held is refused the same way.
 * A start command while ``busy`` is set answers ``pslverr``. ``abort`` clears
-  ``busy`` and frees every held tag.
+  ``busy`` and frees every held tag. A flit already handed to the injection
+  stage still leaves. ``abort`` together with a start in one write aborts
+  first and then starts, without ``pslverr``. Both start bits in one write
+  answer ``pslverr`` and have no effect. ``REMOTE_CMD`` acts only when
+  ``pstrb[0]`` is set.
+* The timeout counts from the cycle the read is handed to the local input and
+  uses the current ``REMOTE_TIMEOUT``.
+* A late response frees its held tag by tag alone, whatever its address.
+  A read answered with ``error`` returns data 0.
 * Starting a command clears ``done``, ``error`` and ``timeout``.
 
 The responder of every tile queues up to 4 requests and executes them in order
 on the same register block as APB. A remote write that APB would answer with
 ``pslverr`` has no effect and is counted (``REMOTE_REJECT``). A read sends a
 response with the data and with ``error`` set where APB would answer
-``pslverr``. APB and the responder take turns on the register block. When both
-are ready in the same cycle, APB goes first and both take effect, in that
+``pslverr``. APB and the responder take turns on the register block, one access per
+cycle. When both are ready in the same cycle, APB goes first and the
+responder's access follows in a later cycle, so both take effect in that
 order.
 
 Responses are consumed in the cycle they reach the local output, so a response
@@ -603,8 +622,10 @@ count separately.
        dateline crossing on VC1
    * - 1
      - ``DISABLED_BRANCH``
-     - A spike branch toward a disabled port is removed, at the route stage or
-       when the port is disabled while the branch waits
+     - A spike branch toward a disabled port is removed at the route stage, or
+       any waiting branch toward a port is removed when that port is
+       disabled. Removals beyond 31 in one cycle are counted in the following
+       cycles
    * - 2
      - ``NO_BRANCH``
      - A spike with no branch left is dropped
@@ -645,8 +666,10 @@ count separately.
 Reset and configuration
 -----------------------
 
-While ``rst_n`` is low every output is low, no input is sampled, and flits
-that arrive are lost. After reset every port is disabled, every credit counter
+While ``rst_n`` is low every valid, ready, credit, bubble and strobe output
+is low, no input is sampled, and flits that arrive are lost. The data outputs
+(``*_out_flit``, ``ej_tdata``, ``prdata``) carry no meaning while their valid or
+ready signal is low. After reset every port is disabled, every credit counter
 is zero, the current and injection parities are 0, ``CTRL.ENABLE`` is clear
 and the route table keeps whatever it held. APB can be used in the first cycle
 after reset. A flit arriving in that cycle finds its port disabled and is

@@ -83,6 +83,10 @@ module fa_flush_unit
   assign live[FlushLocalChan] = 1'b1;
 
   for (genvar out_port = 0; out_port < NumTorus; out_port++) begin : g_dep_out
+    logic out_dateline;
+
+    assign out_dateline = is_dateline(cfg, PortWidth'(out_port));
+
     for (genvar out_vc = 0; out_vc < 2; out_vc++) begin : g_dep_out_vc
       for (genvar in_port = 0; in_port < NumTorus; in_port++) begin : g_dep_in
         for (genvar in_vc = 0; in_vc < 2; in_vc++) begin : g_dep_in_vc
@@ -92,11 +96,7 @@ module fa_flush_unit
           // verilator lint_on UNUSEDSIGNAL
 
           assign rule = spike_branch(
-              PortWidth'(in_port),
-              in_vc == Vc1,
-              PortWidth'(out_port),
-              is_dateline(
-                  cfg, PortWidth'(out_port))
+              PortWidth'(in_port), in_vc == Vc1, PortWidth'(out_port), out_dateline
           );
           assign dep[out_port*2+out_vc][in_port*2+in_vc] = live[in_port*2+in_vc] &&
               rule.legal && (rule.vc1 == (out_vc == Vc1));

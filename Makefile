@@ -23,6 +23,7 @@ TB_router     := dv/tb/router/tb_router.sv
 TB_torus      := dv/tb/torus/tb_torus.sv
 TB_mc_alloc   := dv/tb/unit/tb_mc_alloc.sv
 TB_route_unit := dv/tb/unit/tb_route_unit.sv
+TB_mgmt       := dv/tb/mgmt/tb_mgmt.sv
 COMMON_TB     := $(sort $(wildcard dv/tb/common/*pkg.sv)) $(filter-out %pkg.sv,$(sort $(wildcard dv/tb/common/*.sv)))
 
 .PHONY: all ci lint elab test model synth clean results-reset summary benches
@@ -73,6 +74,7 @@ $(eval $(call BENCH_RULE,router,router))
 $(eval $(call BENCH_RULE,torus,torus))
 $(eval $(call BENCH_RULE,mc_alloc,unit))
 $(eval $(call BENCH_RULE,route_unit,unit))
+$(eval $(call BENCH_RULE,mgmt,mgmt))
 
 # Reference model self-test
 $(BUILD)/ref/selftest: dv/ref/fa_ref.c dv/ref/fa_ref.h dv/ref/fa_ref_selftest.c
@@ -102,6 +104,12 @@ synth:
 	  sta -no_init -exit syn/timing.tcl 2>&1 | grep -v "Warning 1212" | tee $(BUILD)/syn/timing.rpt
 	@grep -A3 "Chip area for module" $(BUILD)/syn/reports/asap7/fa_router/base/synth_stat.txt | head -3
 	@grep -E "^ +[0-9]+ +[0-9.E+]+ cells" $(BUILD)/syn/reports/asap7/fa_router/base/synth_stat.txt | head -1
+
+# Mutation table rows, each applied to a copy of the tree (outside CI)
+.PHONY: mutants
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	@dv/mutants/run.sh -b $(BUILD)/mutants -r $(RESULTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -409,6 +409,21 @@ slots and in the ejection queue.
 A step with no spikes completes like any other: the cores inject only their
 tokens.
 
+The two-step bound needs every tile to have a legal route to every other tile
+over the enabled ports. A full torus, and a torus with the ports of
+size-1 dimensions disabled, meet this. Software must not enable ports so that
+some tile cannot reach another (for example a 2x2 torus with one tile's ports
+all disabled and its neighbours' facing ports enabled), because a step t+2
+spike could then pass through a router whose downstream neighbour has not
+released step t.
+
+The core's hold ends when the release marker reaches the head of the ejection
+queue, in the cycle of ``release_strobe``, and the core's next flit can be
+accepted from the following cycle. The injection parity follows the core (it
+flips with each accepted token), not the router's current parity, because the
+core may run one step ahead of the router between its release and the
+router's retire.
+
 Management
 ----------
 

@@ -1,0 +1,929 @@
+// Tests of tb_mgmt
+
+  //--------------------------------------------------------------------------
+  // Registers of one router
+  //--------------------------------------------------------------------------
+
+  task automatic test_apb_registers();
+    logic [31:0] data;
+    logic [31:0] value;
+    logic [31:0] credits;
+    int unmapped[$] = '{'h00F, 'h011, 'h01F, 'h02D, 'h03F, 'h100, 'h3FF, 'h800, 'hBFF, 'hFFF};
+    int read_only[$] = '{RegId, RegFlushFlags, RegRemoteStatus, RegRemoteRdata};
+    solo_reset();
+
+    // Reset values
+    solo_expect(RegId, IdValue, '1, "reset");
+    solo_expect(RegCtrl, 0, 32'h1, "reset");
+    solo_expect(RegPosition, 0, 32'hFFFF, "reset");
+    solo_expect(RegSize, 0, 32'hFFFF, "reset");
+    solo_expect(RegPortEnable, 0, 32'hF, "reset");
+    solo_expect(RegCredits, 32'h8888, 32'hFFFF, "reset");
+    solo_expect(RegFlush, 32'h4, 32'h01FF_000F, "reset");
+    solo_expect(RegFlushFlags, 0, 32'h01FF_01FF, "reset");
+    solo_expect(RegRemoteCmd, 0, '1, "reset");
+    solo_expect(RegRemoteStatus, 0, 32'hFF, "reset");
+    solo_expect(RegRemoteTimeout, 32'h10000, 32'hFF_FFFF, "reset");
+    solo_expect(RegErrStatus, 0, 32'h1FFF, "reset");
+    for (int n = 0; n < NumErrClasses; n++) solo_expect(RegErrCount + n, 0, 32'hFFFF, "reset");
+    if (solo_apb.last_wait_cycles != 0)
+      fail("solo", $sformatf("control register read waited %0d cycles", solo_apb.last_wait_cycles));
+
+    // Read and write of every writable field
+    for (int round = 0; round < 4; round++) begin
+      value = $urandom;
+      solo_write(RegCtrl, value, 4'hF, 0, "rw");
+      solo_expect(RegCtrl, value, 32'h1, "rw");
+      value = $urandom;
+      solo_write(RegPosition, value, 4'hF, 0, "rw");
+      solo_expect(RegPosition, value, 32'hFFFF, "rw");
+      value = $urandom;
+      solo_write(RegSize, value, 4'hF, 0, "rw");
+      solo_expect(RegSize, value, 32'hFFFF, "rw");
+      value = $urandom;
+      solo_write(RegPortEnable, value, 4'hF, 0, "rw");
+      solo_expect(RegPortEnable, value, 32'hF, "rw");
+      solo_write(RegPortEnable, 0, 4'hF, 0, "rw");
+      credits = 0;
+      for (int p = 0; p < 4; p++) credits |= 32'(pick(1, 8)) << (4 * p);
+      solo_write(RegCredits, credits | 32'($urandom) & 32'hFFFF_0000, 4'hF, 0, "rw");
+      solo_expect(RegCredits, credits, 32'hFFFF, "rw");
+      value = $urandom;
+      solo_write(RegRemoteDest, value, 4'hF, 0, "rw");
+      solo_expect(RegRemoteDest, value, 32'hFFFF, "rw");
+      value = $urandom;
+      solo_write(RegRemoteAddr, value, 4'hF, 0, "rw");
+      solo_expect(RegRemoteAddr, value, 32'hFFF, "rw");
+      value = $urandom;
+      solo_write(RegRemoteWdata, value, 4'hF, 0, "rw");
+      solo_expect(RegRemoteWdata, value, '1, "rw");
+      value = $urandom;
+      solo_write(RegRemoteTimeout, value, 4'hF, 0, "rw");
+      solo_expect(RegRemoteTimeout, value, 32'hFF_FFFF, "rw");
+      value = 32'(round & 1);
+      solo_write(RegFlush, value, 4'hF, 0, "rw");
+      solo_expect(RegFlush, value | value << 3 | 32'h4, 32'h01FF_000F, "rw");
+    end
+    solo_write(RegRemoteTimeout, 32'h10000);
+    solo_write(RegCtrl, 0);
+    solo_write(RegFlush, 0);
+
+    // Table window, with the extra cycles of the table
+    for (int round = 0; round < 6; round++) begin
+      int word = round == 0 ? 'h400 : round == 1 ? 'h7FF : pick('h400, 'h7FF);
+      value = $urandom;
+      solo_write(word, value, 4'hF, 0, "table");
+      if (solo_apb.last_wait_cycles < 1)
+        fail("solo", $sformatf("table write completed after %0d wait cycles, expected at least 1",
+                               solo_apb.last_wait_cycles));
+      solo_expect(word, value & 32'h1F1F1F1F, '1, "table");
+      if (solo_apb.last_wait_cycles < 2)
+        fail("solo", $sformatf("table read completed after %0d wait cycles, expected at least 2",
+                               solo_apb.last_wait_cycles));
+      data = $urandom;
+      solo_write(word, data, 4'b0101, 0, "table strobes");
+      solo_expect(word, (data & 32'h00FF00FF | value & 32'hFF00FF00) & 32'h1F1F1F1F, '1,
+                  "table strobes");
+    end
+
+    // Unmapped addresses and read-only registers
+    solo_write('h400, 32'h01020304);
+    foreach (unmapped[i]) begin
+      solo_read(unmapped[i], data, 1, "unmapped");
+      solo_write(unmapped[i], 32'h1F1F1F1F, 4'hF, 1, "unmapped");
+    end
+    solo_expect('h400, 32'h01020304, '1, "after unmapped writes");
+    solo_write(RegRemoteWdata, 32'h600D_F00D);
+    foreach (read_only[i]) begin
+      solo_read(read_only[i], value);
+      solo_write(read_only[i], ~value, 4'hF, 1, "read-only");
+      solo_expect(read_only[i], value, '1, "read-only");
+    end
+    solo_expect(RegRemoteWdata, 32'h600D_F00D, '1, "after read-only writes");
+
+    // Strobes
+    solo_write(RegRemoteWdata, 32'h11223344);
+    solo_write(RegRemoteWdata, 32'hAABBCCDD, 4'b0101, 0, "strobes");
+    solo_expect(RegRemoteWdata, 32'h11BB33DD, '1, "strobes");
+    solo_write(RegRemoteWdata, 32'h55667788, 4'b0000, 0, "strobes");
+    solo_expect(RegRemoteWdata, 32'h11BB33DD, '1, "strobes");
+    solo_write(RegPosition, 32'h0000_0203);
+    solo_write(RegPosition, 32'h0000_0700, 4'b0010, 0, "strobes");
+    solo_expect(RegPosition, 32'h0703, 32'hFFFF, "strobes");
+    solo_write(RegRemoteTimeout, 32'h0012_3456);
+    solo_write(RegRemoteTimeout, 32'h00AB_0000, 4'b0100, 0, "strobes");
+    solo_expect(RegRemoteTimeout, 32'h00AB_3456, 32'hFF_FFFF, "strobes");
+    solo_write(RegRemoteTimeout, 32'h10000);
+
+    // Lock A
+    solo_write(RegPosition, 32'h0102);
+    solo_write(RegSize, 32'h0303);
+    solo_write(RegPortEnable, 32'h1);
+    solo_write(RegPosition, 32'h0000_0304, 4'hF, 1, "lock A");
+    solo_write(RegPosition, 32'h0000_0300, 4'b0010, 1, "lock A byte 1");
+    solo_write(RegPosition, 32'h0000_0004, 4'b0001, 1, "lock A byte 0");
+    solo_write(RegPosition, 32'hFFFF_0000, 4'b1100, 0, "lock A upper bytes");
+    solo_write(RegSize, 32'h0000_0505, 4'hF, 1, "lock A");
+    solo_write(RegSize, 32'hFFFF_0000, 4'b1100, 0, "lock A upper bytes");
+    solo_expect(RegPosition, 32'h0102, 32'hFFFF, "lock A");
+    solo_expect(RegSize, 32'h0303, 32'hFFFF, "lock A");
+
+    // Lock B, east enabled
+    solo_write(RegPortEnable, 0);
+    solo_write(RegCredits, 32'h4321);
+    solo_write(RegPortEnable, 32'h1);
+    solo_write(RegCredits, 32'h4322, 4'hF, 1, "lock B enabled field");
+    solo_write(RegCredits, 32'h4351, 4'hF, 0, "lock B disabled field");
+    solo_expect(RegCredits, 32'h4351, 32'hFFFF, "lock B");
+    solo_write(RegCredits, 32'h4301, 4'hF, 1, "lock B zero");
+    solo_write(RegCredits, 32'h4391, 4'hF, 1, "lock B nine");
+    solo_write(RegCredits, 32'h0081, 4'b0001, 0, "lock B strobes");
+    solo_write(RegCredits, 32'h8800, 4'b0010, 0, "lock B strobes");
+    solo_write(RegCredits, 32'h0000, 4'b0000, 0, "lock B no strobes");
+    solo_expect(RegCredits, 32'h8881, 32'hFFFF, "lock B");
+    solo_write(RegCredits, 32'h0007, 4'b0001, 1, "lock B strobed byte");
+    solo_write(RegCredits, 32'h0900, 4'b0010, 1, "lock B strobed nine");
+    solo_expect(RegCredits, 32'h8881, 32'hFFFF, "lock B");
+    solo_write(RegPortEnable, 0);
+    solo_write(RegCredits, 32'h8088, 4'hF, 1, "lock B zero, all disabled");
+    solo_expect(RegCredits, 32'h8881, 32'hFFFF, "lock B");
+
+    // Lock C, with a port enabled and with a slot in use
+    solo_write(RegPortEnable, 32'h4);
+    solo_write(RegFlush, 32'h1, 4'hF, 1, "lock C enabled port");
+    solo_write(RegFlush, 32'hFFFF_FFFF, 4'b1110, 0, "lock C upper bytes");
+    solo_expect(RegFlush, 32'h4, 32'h0000_000F, "lock C");
+    solo_write(RegPortEnable, 0);
+    solo_write(RegTable + 1, 32'h0000_0010);
+    solo_write(RegCtrl, 1);
+    @(negedge clk);
+    solo_ej_tready = 0;
+    for (int i = 0; i < 7; i++) solo_inject(make_spike(0, 4, 0, 0, 32'h100 + i));
+    wait_cycles(10);
+    solo_expect(RegFlush, 0, 32'h4, "local slots in use");
+    solo_write(RegFlush, 32'h1, 4'hF, 1, "lock C slots in use");
+    @(negedge clk);
+    solo_ej_tready = 1;
+    wait_cycles(30);
+    if (solo_ejected.size() != 7)
+      fail("solo", $sformatf("%0d of 7 local spikes ejected", solo_ejected.size()));
+    solo_expect(RegFlush, 32'h4, 32'h0000_000F, "slots free again");
+    solo_write(RegFlush, 32'h1, 4'hF, 0, "lock C free");
+    solo_expect(RegFlush, 32'hD, 32'h0000_000F, "parity written");
+
+    // Counters: several events in one cycle, write clears, saturation
+    @(negedge clk);
+    for (int p = 0; p < 4; p++) begin
+      drive_on[p] = 1;
+      drive_valid[p] = 1;
+      drive_vc[p] = 1;
+      drive_flit[p] = make_spike(1, 4, 0, 0, 1);
+    end
+    wait_cycles(10);
+    @(negedge clk);
+    foreach (drive_valid[p]) drive_valid[p] = 0;
+    wait_cycles(8);
+    solo_expect(RegErrCount + ErrDeadChannel, 40, '1, "four dead flits per cycle");
+    for (int p = 0; p < 4; p++)
+      for (int v = 0; v < 3; v++)
+        if (solo_credit_pulses[p][v] != 0)
+          fail("solo", $sformatf("credit returned on disabled %s port", port_name(p)));
+    solo_inject(make_spike(0, 4, 0, 0, 32'h200));
+    wait_cycles(8);
+    solo_expect(RegErrCount + ErrInjParity, 1, '1, "wrong parity");
+    solo_expect(RegErrStatus, 32'h0820, '1, "two classes");
+    solo_write(RegErrCount + ErrDeadChannel, 32'h0, 4'b0000, 0, "count clear");
+    solo_expect(RegErrCount + ErrDeadChannel, 0, '1, "count cleared without strobes");
+    solo_expect(RegErrStatus, 32'h0820, '1, "count clear keeps status");
+    solo_write(RegErrStatus, 32'h0, 4'hF, 0, "status zero");
+    solo_write(RegErrStatus, 32'hFFFF_FFFF, 4'b0010, 0, "status byte 1");
+    solo_expect(RegErrStatus, 32'h0020, '1, "W1C byte 1 only");
+    solo_write(RegErrStatus, 32'h0000_0020, 4'hF, 0, "status clear");
+    solo_expect(RegErrStatus, 32'h0000, '1, "W1C");
+    solo_expect(RegErrCount + ErrInjParity, 1, '1, "status clear keeps count");
+
+    @(negedge clk);
+    foreach (drive_valid[p]) drive_valid[p] = 1;
+    wait_cycles(16400);
+    @(negedge clk);
+    foreach (drive_valid[p]) drive_valid[p] = 0;
+    wait_cycles(8);
+    solo_expect(RegErrCount + ErrDeadChannel, 32'hFFFF, '1, "saturation");
+    foreach (drive_on[p]) drive_on[p] = 0;
+
+    // Remote command rules; the read to (1,0) cannot leave, so it stays busy
+    solo_write(RegPosition, 0);
+    solo_write(RegSize, 32'h0303);
+    solo_write(RegRemoteTimeout, 0);
+    solo_write(RegRemoteDest, 32'h0001);
+    solo_write(RegRemoteAddr, RegId);
+    solo_write(RegRemoteCmd, 32'h3, 4'hF, 1, "both start bits");
+    solo_expect(RegRemoteStatus, 0, 32'hFF, "both start bits");
+    solo_write(RegRemoteCmd, 32'h2, 4'b1110, 0, "start without strobe 0");
+    solo_expect(RegRemoteStatus, 0, 32'hFF, "start without strobe 0");
+    solo_write(RegRemoteCmd, 32'h2, 4'hF, 0, "start read");
+    solo_expect(RegRemoteStatus, StatusBusy, 32'hFF, "read in flight");
+    solo_write(RegRemoteCmd, 32'h1, 4'hF, 1, "start while busy");
+    solo_write(RegRemoteCmd, 32'h6, 4'hF, 0, "abort and start");
+    solo_expect(RegRemoteStatus, StatusBusy, 32'hFF, "abort and start");
+    solo_write(RegRemoteCmd, 32'h4, 4'hF, 0, "abort");
+    solo_expect(RegRemoteStatus, 0, 32'h01, "abort");
+    solo_expect(RegRemoteStatus, 0, 32'hF0, "abort frees tags");
+    solo_expect(RegErrCount + ErrUndeliverable, 2, '1, "reads through a disabled port");
+  endtask
+
+  //--------------------------------------------------------------------------
+  // First cycle after reset
+  //--------------------------------------------------------------------------
+
+  task automatic test_first_cycle_access();
+    logic [31:0] rdata;
+    logic err;
+    bit ready_seen = 0;
+    int expected[NumErrClasses] = '{default: 0};
+    @(negedge clk);
+    solo_rst_n = 0;
+    wait_cycles(5);
+
+    // Right after the last edge in reset: release, and present all three
+    @(posedge clk);
+    solo_rst_n <= 1;
+    drive_on[East] = 1;
+    drive_valid[East] <= 1;
+    drive_vc[East] <= 0;
+    drive_flit[East] <= make_spike(0, 3, 1, 0, 32'h77);
+    solo_inj_tvalid <= 1;
+    solo_inj_tdata <= make_spike(0, 3, 0, 0, 32'h78);
+    fork
+      solo_apb.transfer(1, 14'(RegRemoteWdata << 2), 32'hC0FF_EE01, 4'hF, rdata, err, 1);
+    join_none
+    @(posedge clk);
+    if (solo_inj_tready) ready_seen = 1;
+    drive_valid[East] <= 0;
+    repeat (30) begin
+      @(posedge clk);
+      if (solo_inj_tready) ready_seen = 1;
+    end
+    wait fork;
+    @(negedge clk);
+    solo_inj_tvalid = 0;
+    drive_on[East] = 0;
+
+    if (err) fail("solo", "pslverr on the APB write in the first cycle after reset");
+    if (solo_apb.last_wait_cycles != 0)
+      fail("solo", $sformatf("first-cycle APB write waited %0d cycles", solo_apb.last_wait_cycles));
+    if (ready_seen) fail("solo", "inj_tready high after reset while CTRL.ENABLE is clear");
+    for (int v = 0; v < 3; v++)
+      if (solo_credit_pulses[East][v] != 0)
+        fail("solo", "credit returned for the flit of the first cycle");
+    if (solo_ejected.size() != 0 || solo_out_flits[West] + solo_out_flits[North] +
+        solo_out_flits[South] + solo_out_flits[East] != 0)
+      fail("solo", "a flit left the router after the first cycle");
+    solo_expect(RegRemoteWdata, 32'hC0FF_EE01, '1, "first-cycle write");
+    expected[ErrDeadChannel] = 1;
+    solo_check_errors(expected, "first cycle");
+    solo_expect(RegFlush, 32'h4, 32'h01FF_000F, "after the first cycle");
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Error classes at the ports of one router at (0,0) of a 4x4 torus
+  //--------------------------------------------------------------------------
+
+  flit_t expect_local[$];
+  flit_t expect_east[$];
+  int unsigned solo_id = 32'h1000;
+
+  function automatic flit_t solo_spike(int tree, int parity = 0);
+    solo_id++;
+    return make_spike(parity, tree, 0, 0, solo_id);
+  endfunction
+
+  // Spikes from the west neighbour to local and east, around every error
+  task automatic good_traffic(int count);
+    repeat (count) begin
+      flit_t flit = solo_spike(1);
+      peer_west.send(1, flit);
+      expect_local.push_back(flit);
+      expect_east.push_back(flit);
+    end
+  endtask
+
+  task automatic error_step(int expected[NumErrClasses], string what);
+    good_traffic(2);
+    solo_settle();
+    solo_check_errors(expected, what);
+  endtask
+
+  function automatic bit take(ref flit_t list[$], input flit_t flit);
+    foreach (list[i])
+      if (list[i] == flit) begin
+        list.delete(i);
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  task automatic test_errors();
+    int expected[NumErrClasses] = '{default: 0};
+    flit_t flit;
+    flit_t lost;
+    longint earlier;
+    longint east_credits;
+    logic [31:0] data;
+    solo_reset();
+    expect_local.delete();
+    expect_east.delete();
+    peer_east.arrivals.delete();
+    peer_west.arrivals.delete();
+    peer_south.arrivals.delete();
+    peer_north.arrivals.delete();
+
+    // Trees: 1 local and east, 2 east and local, 3 north and local, 4 empty,
+    // 5 south, 6 east, 7 local
+    solo_write(RegPosition, 0);
+    solo_write(RegSize, 32'h0303);
+    solo_write(RegCredits, 32'h8888);
+    solo_write(RegTable + 0, 32'h1411_1100);
+    solo_write(RegTable + 1, 32'h1001_0800);
+    solo_write(RegPortEnable, 32'hB);
+    peer_east.start(8, 8, 0, 0);
+    peer_west.start(8, 8, 1, 1);
+    peer_south.start(8, 8, 1, 1);
+    solo_write(RegCtrl, 1);
+    error_step(expected, "no error");
+
+    // U-turn on the east input
+    flit = solo_spike(2);
+    peer_east.send(0, flit);
+    expect_local.push_back(flit);
+    expected[ErrTurn]++;
+    error_step(expected, "TURN");
+
+    // Branch to the disabled north port
+    flit = solo_spike(3);
+    solo_inject(flit);
+    expect_local.push_back(flit);
+    expected[ErrDisabledBranch]++;
+    error_step(expected, "DISABLED_BRANCH");
+
+    // Empty entry
+    peer_east.send(0, solo_spike(4));
+    expected[ErrNoBranch]++;
+    error_step(expected, "NO_BRANCH");
+
+    // VC 3 takes no slot and returns no credit
+    east_credits = solo_credit_pulses[East][0] + solo_credit_pulses[East][1] +
+        solo_credit_pulses[East][2];
+    peer_east.force_send(3, solo_spike(7));
+    expected[ErrBadVc]++;
+    wait_cycles(30);
+    if (solo_credit_pulses[East][0] + solo_credit_pulses[East][1] + solo_credit_pulses[East][2] !=
+        east_credits)
+      fail("solo", "credit returned for a VC3 flit");
+    error_step(expected, "BAD_VC");
+
+    // Wrong types on the link and from the core
+    peer_east.send(0, make_mgmt(TypeWrite, 0, 0, RegRemoteWdata, 0, 32'hBAD0_0001));
+    peer_east.send(2, solo_spike(7));
+    solo_inject(make_mgmt(TypeWrite, 0, 0, RegRemoteWdata, 0, 32'hBAD0_0002));
+    expected[ErrBadType] += 3;
+    error_step(expected, "BAD_TYPE");
+    solo_read(RegRemoteWdata, data);
+    if (data[31:16] == 16'hBAD0) fail("solo", "a dropped management write took effect");
+
+    // Disabled port (no credit) and VC0 of the dateline input (slot taken, credit returned)
+    peer_north.force_send(0, solo_spike(7));
+    peer_west.allow_dead = 1;
+    peer_west.send(0, solo_spike(7));
+    expected[ErrDeadChannel] += 2;
+    wait_cycles(40);
+    if (peer_west.tx_count[0] != 8)
+      fail("solo", $sformatf("west VC0 holds %0d of 8 credits after the dead-channel flit",
+                             peer_west.tx_count[0]));
+    for (int v = 0; v < 3; v++)
+      if (solo_credit_pulses[North][v] != 0) fail("solo", "credit returned on the disabled port");
+    peer_west.allow_dead = 0;
+    error_step(expected, "DEAD_CHANNEL");
+
+    // Management flits outside the torus and through the disabled port
+    peer_east.send(2, make_mgmt(TypeWrite, 7, 0, RegRemoteWdata, 0, 32'h1));
+    peer_east.send(2, make_mgmt(TypeWrite, 0, 1, RegRemoteWdata, 0, 32'h2));
+    expected[ErrUndeliverable] += 2;
+    error_step(expected, "UNDELIVERABLE");
+
+    // A credit above the initial count, then the counter still stops at 8
+    peer_east.spurious[0] = 1;
+    expected[ErrCreditOverflow]++;
+    wait_cycles(20);
+    earlier = peer_east.received[0];
+    peer_east.credit_hold[0] = 1;
+    for (int i = 0; i < 10; i++) begin
+      flit = solo_spike(6);
+      solo_inject(flit);
+      expect_east.push_back(with_source(flit, 0, 0));
+    end
+    wait_cycles(100);
+    if (peer_east.received[0] - earlier != 8)
+      fail("solo", $sformatf("%0d VC0 flits left east with 8 credits after a credit overflow",
+                             peer_east.received[0] - earlier));
+    peer_east.credit_hold[0] = 0;
+    error_step(expected, "CREDIT_OVERFLOW");
+
+    // Second token of one parity on one channel
+    peer_east.send(0, make_token(0));
+    peer_east.send(0, make_token(0));
+    expected[ErrTokenRepeat]++;
+    error_step(expected, "TOKEN_REPEAT");
+    solo_expect(RegFlushFlags, 32'h1, 32'h01FF_01FF, "token flag of east VC0");
+
+    // Fill the east VC0 slots behind a blocked south output, then one more
+    earlier = peer_south.received[1];
+    peer_south.credit_hold[1] = 1;
+    for (int i = 0; i < 16; i++) peer_east.send(0, solo_spike(5));
+    begin
+      longint start = cycle;
+      while ((peer_east.tx_pending() != 0 || peer_east.tx_count[0] != 0) && cycle - start < 2000)
+        @(posedge clk);
+    end
+    wait_cycles(10);
+    if (peer_south.received[1] - earlier != 8)
+      fail("solo", $sformatf("%0d flits left south with 8 credits", peer_south.received[1] - earlier));
+    lost = solo_spike(5);
+    peer_east.force_send(0, lost);
+    expected[ErrSlotOverflow]++;
+    good_traffic(4);
+    wait_cycles(60);
+    peer_south.credit_hold[1] = 0;
+    error_step(expected, "SLOT_OVERFLOW");
+    if (peer_south.received[1] - earlier != 16)
+      fail("solo", $sformatf("%0d of 16 spikes left south", peer_south.received[1] - earlier));
+    foreach (peer_south.arrivals[i])
+      if (peer_south.arrivals[i].flit == lost) fail("solo", "the overflowing flit was forwarded");
+
+    // Response with no read in flight
+    solo_read(RegRemoteRdata, data);
+    peer_east.send(2, make_mgmt(TypeResponse + 1, 0, 0, RegRemoteRdata, 0, 32'h3));
+    expected[ErrStrayResponse]++;
+    error_step(expected, "STRAY_RESPONSE");
+    solo_expect(RegRemoteRdata, data, '1, "stray response data");
+
+    // Spike and token of the wrong parity from the core
+    solo_inject(solo_spike(7, 1));
+    solo_inject(make_token(1));
+    expected[ErrInjParity] += 2;
+    flit = solo_spike(7);
+    solo_inject(flit);
+    expect_local.push_back(flit);
+    error_step(expected, "INJ_PARITY");
+    solo_expect(RegFlush, 32'h4, 32'hF, "no hold after a dropped token");
+
+    // Remote writes that APB would refuse, and one that it takes
+    peer_east.send(2, make_mgmt(TypeWrite, 0, 0, RegId, 0, 32'h1));
+    peer_east.send(2, make_mgmt(TypeWrite, 0, 0, RegPosition, 0, 32'h0101));
+    peer_east.send(2, make_mgmt(TypeWrite, 0, 0, 'h0FF, 0, 32'h1));
+    peer_east.send(2, make_mgmt(TypeWrite, 0, 0, RegRemoteWdata, 0, 32'h5A5A_0003));
+    expected[ErrRemoteReject] += 3;
+    error_step(expected, "REMOTE_REJECT");
+    solo_expect(RegPosition, 0, 32'hFFFF, "rejected write");
+    solo_expect(RegRemoteWdata, 32'h5A5A_0003, '1, "accepted remote write");
+
+    // Traffic around the errors
+    peer_east.check_quiet();
+    peer_west.check_quiet();
+    peer_south.check_quiet();
+    foreach (solo_ejected[i])
+      if (!take(expect_local, solo_ejected[i]))
+        fail("solo", $sformatf("unexpected ejection 0x%016h", solo_ejected[i]));
+    if (expect_local.size() != 0)
+      fail("solo", $sformatf("%0d expected local deliveries missing", expect_local.size()));
+    foreach (peer_east.arrivals[i])
+      if (!take(expect_east, peer_east.arrivals[i].flit))
+        fail("solo", $sformatf("unexpected flit 0x%016h on east", peer_east.arrivals[i].flit));
+    if (expect_east.size() != 0)
+      fail("solo", $sformatf("%0d expected east flits missing", expect_east.size()));
+    if (peer_west.arrivals.size() != 0 || solo_out_flits[North] != 0)
+      fail("solo", "flits left west or north");
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Remote access on the torus
+  //--------------------------------------------------------------------------
+
+  task automatic test_remote_rw();
+    logic [31:0] data;
+    logic [31:0] status;
+    prepare_torus(4, 4);
+    bring_up();
+    for (int t = 0; t < tile_count; t++) tile_expect(t, RegRemoteStatus, 0, 32'hFF, "after reset");
+
+    // Every pair, one requester per destination in each round
+    for (int round = 0; round < tile_count; round++) begin
+      for (int s = 0; s < tile_count; s++) begin
+        automatic int source = s;
+        automatic int dest = (s + round) % tile_count;
+        fork
+          begin
+            logic [31:0] position;
+            logic [31:0] result;
+            remote_write_check(source, dest, RegTable + 16 + source, "remote_rw");
+            remote_access(source, 1, tile_x[dest], tile_y[dest], RegPosition, '0, position, result);
+            if (result !== StatusDone || position[15:0] !== 16'(tile_x[dest] | tile_y[dest] << 8))
+              fail(tile_name(source), $sformatf("POSITION of %s reads 0x%08h with status 0x%02h",
+                                                tile_name(dest), position, result));
+          end
+        join_none
+      end
+      wait fork;
+    end
+
+    // Error response, and a rejected posted write
+    remote_access(5, 1, 2, 2, 'h0FF, '0, data, status);
+    if (status !== (StatusDone | StatusError) || data !== 0)
+      fail("tile(1,1)", $sformatf("read of an unmapped word: status 0x%02h data 0x%08h", status, data));
+    remote_access(5, 0, 2, 2, RegId, 32'h1234, data, status);
+    if (status !== StatusDone)
+      fail("tile(1,1)", $sformatf("write to ID: status 0x%02h", status));
+    remote_access(5, 1, 2, 2, RegId, '0, data, status);
+    if (status !== StatusDone || data !== IdValue)
+      fail("tile(1,1)", $sformatf("read of ID: status 0x%02h data 0x%08h", status, data));
+    extra_errors[10][ErrRemoteReject] = 1;
+    check_torus(0, "remote_rw");
+  endtask
+
+  task automatic test_remote_table_dateline();
+    int source;
+    int target;
+    int above;
+    int tree = 9;
+    int word = RegTable + 2;
+    logic [31:0] data;
+    logic [31:0] status;
+    logic [7:0] apb_byte;
+    prepare_torus(4, 4);
+    source = tile_of(3, 0);
+    target = tile_of(0, 0);
+    above = tile_of(0, 1);
+    set_mask(3, 0, tree, 1 << East);
+    set_mask(0, 0, tree, 1 << Local);
+    set_mask(0, 1, tree, 1 << Local);
+    set_mask(0, 0, 8, 1 << South);
+    set_mask(0, 0, 10, 1 << West);
+    set_mask(0, 0, 11, 1 << North);
+    bring_up();
+
+    // Before: the spikes end at (0,0)
+    add_spikes(source, 0, tree, 3);
+    run_steps_all(0, 1);
+    check_torus(1, "before the table write");
+    if (fa_ref_errors(0, 0, ErrNoBranch) != 0) fail("model", "unexpected NO_BRANCH");
+
+    // Remote write of entry 9 only, across the x dateline, while APB at
+    // (0,0) keeps writing entry 8 of the same word
+    fork
+      remote_access(source, 0, 0, 0, word, 32'h7F5F_841F, data, status);
+      begin
+        logic [31:0] unused;
+        logic err;
+        for (int i = 0; i < 48; i++) begin
+          apb_byte = 8'(i % 2 == 0 ? 1 << Local : 1 << South);
+          tile_apb(target, 1, word, {24'h0, apb_byte}, 4'b0001, unused, err);
+          if (err) fail(tile_name(target), "pslverr on a table byte write");
+        end
+      end
+    join
+    if (status !== StatusDone)
+      fail(tile_name(source), $sformatf("remote table write ends with status 0x%02h", status));
+    wait_cycles(50);
+    tile_expect(target, word, {8'h04, 8'h02, 8'h04, apb_byte}, '1, "both table updates kept");
+    remote_access(source, 1, 0, 0, word, '0, data, status);
+    if (status !== StatusDone || data !== {8'h04, 8'h02, 8'h04, apb_byte})
+      fail(tile_name(source), $sformatf("remote read of the word gives 0x%08h status 0x%02h", data,
+                                        status));
+    table_mask[target][tree] = 5'(1 << North);
+    table_mask[target][8] = 5'(apb_byte);
+    fa_ref_set_entry(0, 0, tree, 1 << North);
+    fa_ref_set_entry(0, 0, 8, int'(apb_byte));
+
+    // After: the spikes turn north at (0,0) and end at (0,1)
+    add_spikes(source, 1, tree, 3);
+    run_steps_all(1, 1);
+    check_torus(2, "after the table write");
+    if (fa_ref_pending(0, 1, 1) != 0) fail("model", "spikes still expected at (0,1)");
+  endtask
+
+  task automatic test_refused_destination();
+    int dests[$] = '{4, 0, 0, 4, 200, 1, 3, 9};
+    prepare_torus(4, 4);
+    bring_up();
+    foreach (dests[i]) begin
+      if (i % 2 == 1) continue;
+      for (int t = 0; t < tile_count; t += 5) begin
+        longint sent_before = 0;
+        longint sent_after = 0;
+        logic [31:0] data;
+        logic [31:0] status;
+        for (int k = 0; k < tile_count; k++) sent_before += vc2_sent[k];
+        for (int read = 0; read < 2; read++) begin
+          remote_access(t, read, dests[i], dests[i+1], RegRemoteWdata, 32'h1, data, status);
+          if (status !== (StatusDone | StatusError))
+            fail(tile_name(t), $sformatf("%s to (%0d,%0d) outside the torus: status 0x%02h",
+                                         read != 0 ? "read " : "write", dests[i], dests[i+1], status));
+        end
+        wait_cycles(40);
+        for (int k = 0; k < tile_count; k++) sent_after += vc2_sent[k];
+        if (sent_after != sent_before)
+          fail(tile_name(t), "a VC2 flit was sent for a refused command");
+        remote_access(t, 0, 1, 1, RegRemoteWdata, 32'h1, data, status);
+        if (status !== StatusDone)
+          fail(tile_name(t), $sformatf("write after a refused one ends with status 0x%02h", status));
+        wait_cycles(40);
+      end
+    end
+    check_torus(0, "refused_destination");
+  endtask
+
+  task automatic test_late_response();
+    int requester;
+    int slow;
+    int other;
+    int held_tag;
+    longint sent_before;
+    logic [31:0] data;
+    logic [31:0] status;
+    prepare_torus(4, 4);
+    requester = tile_of(0, 0);
+    slow = tile_of(2, 0);
+    other = tile_of(3, 0);
+
+    // Responses from (2,0) and (3,0) come back over the slow (3,0) east link;
+    // requests to (3,0) leave over the slow (0,0) west link
+    link_flit_delay[other][East] = 60;
+    link_flit_delay[requester][West] = 60;
+    bring_up();
+
+    // A read that times out, then a read of the same address elsewhere
+    tile_write(requester, RegRemoteTimeout, 20);
+    remote_access(requester, 1, 2, 0, RegPosition, '0, data, status);
+    if ((status & 32'hF) !== (StatusDone | StatusTimeout) || $countones(status[7:4]) != 1)
+      fail(tile_name(requester), $sformatf("timed-out read ends with status 0x%02h", status));
+    held_tag = 0;
+    while (held_tag < 3 && !status[4+held_tag]) held_tag++;
+    tile_write(requester, RegRemoteTimeout, 32'h10000);
+    remote_access(requester, 1, 3, 0, RegPosition, '0, data, status);
+    if (status !== StatusDone || data[15:0] !== 16'h0003)
+      fail(tile_name(requester), $sformatf(
+           "second read returns 0x%08h with status 0x%02h, expected 0x0003 with 0x02", data, status));
+    tile_expect(requester, RegErrCount + ErrStrayResponse, 1, '1, "late response");
+    $display("late response of tag %0d counted as stray", held_tag);
+
+    // Four held tags, a refused read, then abort
+    tile_write(requester, RegRemoteTimeout, 2);
+    for (int i = 0; i < 4; i++) begin
+      remote_access(requester, 1, 3, 0, RegPosition, '0, data, status);
+      if ((status & 32'hF) !== (StatusDone | StatusTimeout))
+        fail(tile_name(requester), $sformatf("read %0d of four ends with status 0x%02h", i, status));
+    end
+    if (status[7:4] !== 4'hF)
+      fail(tile_name(requester), $sformatf("held tags 0x%0h after four timeouts", status[7:4]));
+    wait_cycles(5);
+    sent_before = vc2_sent[requester];
+    remote_access(requester, 1, 3, 0, RegPosition, '0, data, status);
+    if (status !== (32'hF0 | StatusDone | StatusError))
+      fail(tile_name(requester), $sformatf("read with four held tags ends with status 0x%02h",
+                                           status));
+    wait_cycles(30);
+    if (vc2_sent[requester] != sent_before)
+      fail(tile_name(requester), "the refused read sent a flit");
+    tile_write(requester, RegRemoteCmd, 32'h4);
+    tile_expect(requester, RegRemoteStatus, 0, 32'hF1, "abort");
+
+    // The four late responses are stray now
+    wait_cycles(400);
+    tile_expect(requester, RegErrCount + ErrStrayResponse, 5, '1, "late responses after abort");
+    tile_write(requester, RegRemoteTimeout, 32'h10000);
+    remote_access(requester, 1, 3, 0, RegPosition, '0, data, status);
+    if (status !== StatusDone || data[15:0] !== 16'h0003)
+      fail(tile_name(requester), $sformatf("read after abort returns 0x%08h with status 0x%02h",
+                                           data, status));
+    extra_errors[requester][ErrStrayResponse] = 5;
+    check_torus(0, "late_response");
+  endtask
+
+  //--------------------------------------------------------------------------
+  // VC2 with one credit, and the idle-ring bubble case
+  //--------------------------------------------------------------------------
+
+  // Write and read-back pairs from every tile to every tile in random order,
+  // at most four requests outstanding toward one tile
+  task automatic remote_load(int sources[$], int dests[$], string what);
+    foreach (sources[i]) begin
+      automatic int source = sources[i];
+      fork
+        begin
+          int order[$] = dests;
+          order.shuffle();
+          foreach (order[j]) begin
+            int dest = order[j];
+            while (dest_load[dest] > 2) @(posedge clk);
+            dest_load[dest] += 2;
+            remote_write_check(source, dest, RegTable + 16 + source, what);
+            dest_load[dest] -= 2;
+          end
+        end
+      join_none
+    end
+    wait fork;
+  endtask
+
+  task automatic test_vc2_one_credit();
+    int sizes[$] = '{8, 2, 3, 3, 2, 3};
+    int only = -1;
+    void'($value$plusargs("run=%d", only));
+    for (int run = 0; run < sizes.size(); run += 2) begin
+      int everyone[$];
+      string what = $sformatf("vc2_one_credit %0dx%0d", sizes[run], sizes[run+1]);
+      if (only >= 0 && run != 2 * only) continue;
+      prepare_torus(sizes[run], sizes[run+1]);
+      set_all_credits(1);
+      legal_trees(16);
+      random_spikes(0, 4, 3);
+      bring_up();
+      for (int t = 0; t < tile_count; t++) everyone.push_back(t);
+      fork
+        run_steps_all(0, 4);
+        remote_load(everyone, everyone, what);
+      join
+      check_torus(4, what);
+      $display("%s: %0d remote pairs done by cycle %0d", what, tile_count * tile_count, cycle);
+    end
+  endtask
+
+  task automatic test_bubble_idle_ring();
+    int source;
+    int target;
+    logic [31:0] data;
+    logic [31:0] status;
+    longint start;
+    prepare_torus(4, 4);
+    set_all_credits(1);
+    bring_up();
+    source = tile_of(3, 0);
+    target = tile_of(0, 0);
+    tile_write(target, RegTable + 'h30, 0);
+    remote_access(source, 0, 0, 0, RegTable + 'h30, 32'h8585_8585, data, status);
+    if (status !== StatusDone)
+      fail(tile_name(source), $sformatf("posted write ends with status 0x%02h", status));
+    start = cycle;
+    do tile_read(target, RegTable + 'h30, data);
+    while (data !== 32'h0505_0505 && cycle - start < 5000);
+    if (data !== 32'h0505_0505)
+      fail(tile_name(target), $sformatf(
+           "write from (3,0) over the idle x dateline not arrived after %0d cycles (%0d VC2 flits left (3,0) east)",
+           cycle - start, vc2_sent_port[source][East]));
+    check_torus(0, "bubble_idle_ring");
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Long credit loops
+  //--------------------------------------------------------------------------
+
+  task automatic test_long_credit_loop();
+    int steps = 9;
+    prepare_torus(4, 4);
+    for (int t = 0; t < tile_count; t++)
+      for (int p = 0; p < NumTorus; p++) begin
+        link_flit_delay[t][p] = pick(10, 40);
+        link_credit_delay[t][p] = pick(10, 40);
+        link_credits[t][p] = pick(1, 8);
+      end
+    legal_trees(24);
+    for (int t = 0; t < tile_count; t++) begin
+      set_mask(tile_x[t], tile_y[t], 48 + t, 1 << East);
+      table_mask[neighbour_of[t][East]][48 + t] = 5'(1 << Local);
+    end
+    bring_up();
+
+    // Step 0 saturates every east link
+    for (int t = 0; t < tile_count; t++) begin
+      knob_gap[t] = 0;
+      add_spikes(t, 0, 48 + t, 40);
+    end
+    run_steps_all(0, 1);
+    $display("east link throughput in step 0 (informational):");
+    $display("  link        credits  loop  flits  rate   credits/loop");
+    for (int t = 0; t < tile_count; t++) begin
+      int loop = link_flit_delay[t][East] + link_credit_delay[t][East] + 5;
+      real rate = 0.0;
+      if (link_spike_count[t][East] > 1)
+        rate = real'(link_spike_count[t][East] - 1) /
+            real'(link_spike_last[t][East] - link_spike_first[t][East]);
+      $display("  %-10s  %7d  %4d  %5d  %5.3f  %5.3f", tile_name(t), link_credits[t][East], loop,
+               link_spike_count[t][East], rate, real'(link_credits[t][East]) / real'(loop));
+    end
+
+    // Random steps with flush
+    for (int t = 0; t < tile_count; t++) knob_gap[t] = 3;
+    for (int t = 0; t < tile_count; t++) tree_users[t].delete();
+    for (int k = 0; k < 24; k++)
+      for (int t = 0; t < tile_count; t++) if (table_mask[t][k] != 0 && chance(50)) add_user(t, k);
+    random_spikes(1, steps - 1, 5);
+    run_steps_all(1, steps - 1);
+    check_torus(steps, "long_credit_loop");
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Reset of one router and rejoin
+  //--------------------------------------------------------------------------
+
+  task automatic reset_one(int run_width, int run_height, int reset_x, int reset_y, int credits_min,
+                           int credits_max, int delay_max, int earlier, int after, string what);
+    int victim;
+    int row[$];
+    int column[$];
+    int rings[$];
+    int everyone[$];
+    longint start;
+    bit quiet;
+    prepare_torus(run_width, run_height);
+    for (int t = 0; t < tile_count; t++)
+      for (int p = 0; p < NumTorus; p++) begin
+        link_flit_delay[t][p] = pick(0, delay_max);
+        link_credit_delay[t][p] = pick(0, delay_max);
+        link_credits[t][p] = pick(credits_min, credits_max);
+      end
+    legal_trees(24);
+    random_spikes(0, earlier, 5);
+    bring_up();
+    victim = tile_of(reset_x, reset_y);
+    for (int t = 0; t < tile_count; t++) begin
+      everyone.push_back(t);
+      if (tile_y[t] == reset_y) row.push_back(t);
+      if (tile_x[t] == reset_x) column.push_back(t);
+      if (tile_y[t] == reset_y || tile_x[t] == reset_x) rings.push_back(t);
+    end
+
+    // Spikes and remote accesses up to the common release of step earlier-1
+    for (int t = 0; t < tile_count; t++) knob_gap[t] = 1;
+    fork
+      run_steps_all(0, earlier);
+      remote_load(everyone, rings, what);
+    join
+
+    // Wait for the credits of the last flits, so that the link checkers stay exact
+    start = cycle;
+    do begin
+      @(posedge clk);
+      quiet = 1;
+      for (int t = 0; t < tile_count; t++)
+        for (int p = 0; p < NumTorus; p++) if (!link_quiet[t][p]) quiet = 0;
+    end while (!quiet && cycle - start < 2000);
+    $display("%s: network quiet %0d cycles after the common release of step %0d", what,
+             cycle - start, earlier - 1);
+
+    // Disable the rings of the victim, reset and program it
+    foreach (rings[i]) begin
+      automatic int t = rings[i];
+      automatic int mask = port_mask[t] & (tile_y[t] == reset_y ? 'hC : 'hF) &
+          (tile_x[t] == reset_x ? 'h3 : 'hF);
+      fork
+        tile_write(t, RegPortEnable, 32'(mask));
+      join_none
+    end
+    wait fork;
+    @(negedge clk);
+    tile_active[victim] = 0;
+    wait_cycles(10);
+    @(negedge clk);
+    tile_active[victim] = 1;
+    core_command(victim, CoreRestart, earlier, 0, '0);
+    tile_expect(victim, RegPortEnable, 0, 32'hF, "after reset");
+    tile_expect(victim, RegFlush, 32'h4, 32'h01FF_000F, "after reset");
+    program_tile(victim);
+    tile_write(victim, RegFlush, 32'(earlier % 2));
+    tile_expect(victim, RegFlush, 32'(earlier % 2) * 32'h9 | 32'h4, 32'hF, "parity written");
+
+    // Enable both sides of every link again, then injection
+    foreach (rings[i]) begin
+      automatic int t = rings[i];
+      fork
+        tile_write(t, RegPortEnable, 32'(port_mask[t]));
+      join_none
+    end
+    wait fork;
+    tile_write(victim, RegCtrl, 1);
+
+    // Steps with releases everywhere, then remote accesses inside the rings
+    random_spikes(earlier, after, 5);
+    run_steps_all(earlier, after);
+    remote_load(rings, rings, what);
+    check_torus(earlier + after, what);
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    reset_one(4, 4, 1, 2, 2, 8, 3, 5, 5, "reset_mid_traffic");
+  endtask
+
+  task automatic test_rejoin();
+    reset_one(8, 2, 5, 1, 2, 2, 2, 4, 6, "rejoin 8x2");
+    reset_one(3, 3, 2, 0, 2, 2, 0, 3, 4, "rejoin 3x3");
+  endtask

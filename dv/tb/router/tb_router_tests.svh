@@ -1,0 +1,794 @@
+// Tests of the single-router testbench, included inside tb_router
+
+int step_now = 0;
+
+// A spike sent at once from a peer or the core, with its expectation
+function automatic flit_t send_spike(int port, int vc, int step, int tree);
+  flit_t flit = make_spike(step, tree, pos_x + 16, pos_y + 16, next_id++);
+  peer_send_now(port, vc, step, flit);
+  return flit;
+endfunction
+
+task automatic inject_spike_now(int step, int tree, output flit_t flit);
+  flit = make_spike(step, tree, pos_x, pos_y, next_id++);
+  expect_spike(Local, 0, step, flit);
+  core.inject_spike(step, flit);
+endtask
+
+// Tokens of every enabled peer and of the core for one step, then wait for it
+task automatic close_step(int step);
+  for (int p = 0; p < 4; p++) if (port_enable[p]) peer_tokens(p, step);
+  core.inject_token(step);
+  while (!(step_done(step))) @(posedge clk);
+endtask
+
+function automatic int peer_received(int port, int vc);
+  longint value;
+  `GET_PEER(port, value, received[vc])
+  return int'(value);
+endfunction
+
+function automatic void hold_credit(int port, int vc, bit hold);
+  `SET_PEER(port, credit_hold[vc], hold)
+endfunction
+
+function automatic void set_credit_delay(int port, int low, int high);
+  `SET_PEER(port, credit_delay_min, low)
+  `SET_PEER(port, credit_delay_max, high)
+endfunction
+
+function automatic void reset_plan();
+  table_shadow.delete();
+  peer_plan.delete();
+  core.plan.delete();
+endfunction
+
+function automatic int remaining_mask(flit_t flit);
+  return expected.exists(fid(flit)) ? expected[fid(flit)].torus_mask : 0;
+endfunction
+
+// Every input, every mask, both spike VCs, at positions with and without datelines
+task automatic test_unicast_multicast();
+  int phases[4][5] = '{
+      '{4, 4, 1, 1, 'hF},
+      '{4, 4, 0, 0, 'hF},
+      '{4, 4, 3, 3, 'hF},
+      '{4, 4, 1, 1, 'hB}
+  };
+  foreach (phases[phase]) begin
+    reset_plan();
+    for (int channel = 0; channel < 9; channel++)
+      for (int mask = 0; mask < 32; mask++) set_entry(channel * 32 + mask, mask);
+    configure(phases[phase][0], phases[phase][1], phases[phase][2], phases[phase][3],
+              phases[phase][4]);
+    $display("phase %0d: tile (%0d,%0d), ports 0x%x, dateline outputs 0x%x", phase, pos_x, pos_y,
+             port_enable, dateline_outputs);
+
+    for (int p = 0; p < 4; p++)
+      for (int vc = 0; vc < 2; vc++)
+        if (live_vc(p, vc, 1))
+          for (int mask = 0; mask < 32; mask++) begin
+            void'(peer_spike(p, vc, step_now, (2 * p + vc) * 32 + mask));
+            void'(peer_spike(p, vc, step_now + 1, (2 * p + vc) * 32 + mask));
+          end
+    for (int mask = 0; mask < 32; mask++) begin
+      void'(core_spike(step_now, 8 * 32 + mask));
+      void'(core_spike(step_now + 1, 8 * 32 + mask));
+    end
+    run_steps(step_now, 2);
+    step_now += 2;
+    final_checks();
+    $display("phase %0d: %0d torus branches checked, %0d core deliveries", phase, branches_seen,
+             core.delivered);
+  end
+endtask
+
+// Three cycles from every input to every output on an idle router
+task automatic test_latency();
+  string rows[int unsigned];
+  string labels[$];
+  int table_of[string][5];
+  bit multicast_of[int unsigned];
+  flit_t flit;
+  int step = step_now;
+
+  reset_plan();
+  for (int out = 0; out < 5; out++) set_entry(out, 1 << out);
+  set_entry(5, 'h1F);
+  configure(4, 4, 1, 1, 'hF);
+  log_latency = 1;
+  core.ready_percent = 100;
+
+  for (int p = 0; p < 5; p++)
+    for (int vc = 0; vc < (p == Local ? 1 : 2); vc++) begin
+      string label = p == Local ? "local" : $sformatf("%s VC%0d", port_name(p), vc);
+      labels.push_back(label);
+      for (int out = 0; out < 5; out++) table_of[label][out] = -1;
+      for (int tree = 0; tree < 6; tree++) begin
+        int vc1;
+        int turns;
+        int disabled;
+        int no_branch;
+        if (spike_branches(p, vc, table_shadow[tree], port_enable, dateline_outputs, vc1, turns,
+                           disabled, no_branch) == 0)
+          continue;
+        if (p == Local) inject_spike_now(step, tree, flit);
+        else flit = send_spike(p, vc, step, tree);
+        rows[fid(flit)] = label;
+        multicast_of[fid(flit)] = tree == 5;
+        repeat (20) @(posedge clk);
+      end
+    end
+  close_step(step);
+  step_now++;
+
+  foreach (latencies[i]) begin
+    string label = rows[latencies[i].id];
+    if (latencies[i].latency != 3)
+      fail("latency", $sformatf("%s to %s: %0d cycles%s", label, port_name(latencies[i].out_port),
+                                latencies[i].latency,
+                                multicast_of[latencies[i].id] ? " (multicast)" : ""));
+    if (!multicast_of[latencies[i].id]) table_of[label][latencies[i].out_port] = int'(latencies[i].latency);
+    else if (table_of[label][latencies[i].out_port] < 0)
+      table_of[label][latencies[i].out_port] = int'(latencies[i].latency);
+  end
+
+  $display("Latency in cycles (input to output, idle router)");
+  $display("%-10s %6s %6s %6s %6s %6s", "input", "east", "west", "north", "south", "local");
+  foreach (labels[i]) begin
+    string line = $sformatf("%-10s", labels[i]);
+    for (int out = 0; out < 5; out++)
+      line = {line, table_of[labels[i]][out] < 0 ? "      -" :
+                    $sformatf(" %6d", table_of[labels[i]][out])};
+    $display("%s", line);
+  end
+  $display("%0d latency samples", latencies.size());
+  if (latencies.size() == 0) fail("latency", "no latency sample taken");
+  final_checks();
+endtask
+
+// One branch blocked for thousands of cycles, the others keep flowing
+task automatic test_blocked_branch();
+  flit_t multicast[$];
+  flit_t others[$];
+  int step = step_now;
+  int waiting = 0;
+
+  reset_plan();
+  set_entry(10, 'h15);
+  set_entry(11, 'h04);
+  set_entry(12, 'h08);
+  configure(4, 4, 1, 1, 'hF);
+  hold_credit(East, 0, 1);
+
+  for (int i = 0; i < 12; i++) multicast.push_back(send_spike(West, 0, step, 10));
+  for (int i = 0; i < 20; i++) begin
+    others.push_back(send_spike(West, 1, step, 11));
+    others.push_back(send_spike(West, 1, step, 12));
+  end
+  fork
+    close_step(step);
+  join_none
+  repeat (4000) @(posedge clk);
+
+  foreach (multicast[i]) begin
+    int left = remaining_mask(multicast[i]);
+    if (left == (1 << East)) waiting++;
+    else if (left != 0)
+      fail("blocked_branch", $sformatf("multicast id %0d still waits on outputs 0x%x",
+                                       fid(multicast[i]), left));
+    if (core.side_step.exists(multicast[i]))
+      fail("blocked_branch", $sformatf("multicast id %0d not ejected while east is blocked",
+                                       fid(multicast[i])));
+  end
+  foreach (others[i])
+    if (remaining_mask(others[i]) != 0)
+      fail("blocked_branch", $sformatf("spike id %0d of the same input held by the blocked branch",
+                                       fid(others[i])));
+  if (peer_received(East, 0) != router_credits[East])
+    fail("blocked_branch", $sformatf("east received %0d VC0 flits with %0d credits",
+                                     peer_received(East, 0), router_credits[East]));
+  if (waiting != 12 - router_credits[East])
+    fail("blocked_branch", $sformatf("%0d east branches wait, expected %0d", waiting,
+                                     12 - router_credits[East]));
+  $display("after 4000 blocked cycles: %0d east branches wait, other branches all delivered",
+           waiting);
+
+  hold_credit(East, 0, 0);
+  while (!(step_done(step))) @(posedge clk);
+  step_now++;
+  final_checks();
+endtask
+
+// VC0 of an output without credits while VC1 of the same output flows
+task automatic test_credit_exhaustion();
+  flit_t on_vc1[$];
+  int step = step_now;
+
+  reset_plan();
+  set_entry(20, 'h01);
+  configure(4, 4, 1, 1, 'hF);
+  hold_credit(East, 0, 1);
+
+  for (int i = 0; i < 20; i++) void'(send_spike(West, 0, step, 20));
+  for (int i = 0; i < 40; i++) on_vc1.push_back(send_spike(West, 1, step, 20));
+  fork
+    begin
+      flit_t flit;
+      for (int i = 0; i < 10; i++) inject_spike_now(step, 20, flit);
+    end
+  join_none
+  repeat (3000) @(posedge clk);
+
+  foreach (on_vc1[i])
+    if (remaining_mask(on_vc1[i]) != 0)
+      fail("credit_exhaustion", $sformatf("VC1 spike id %0d held while east VC0 has no credit",
+                                          fid(on_vc1[i])));
+  if (peer_received(East, 0) != router_credits[East])
+    fail("credit_exhaustion", $sformatf("east received %0d VC0 flits with %0d credits",
+                                        peer_received(East, 0), router_credits[East]));
+  $display("east VC0 stopped at %0d flits, VC1 carried %0d", peer_received(East, 0),
+           peer_received(East, 1));
+
+  hold_credit(East, 0, 0);
+  while (!(core.injected >= 10)) @(posedge clk);
+  close_step(step);
+  step_now++;
+  final_checks();
+endtask
+
+// Slot A needs a VC1 credit that is missing, slot B of the same input has its VC0 credit
+task automatic test_mixed_vc_zero_credit();
+  flit_t slot_a;
+  flit_t slot_b;
+  longint delivered_before;
+  int step = step_now;
+
+  reset_plan();
+  set_entry(30, 'h01);
+  set_entry(31, 'h05);
+  set_entry(32, 'h10);
+  set_entry(33, 'h14);
+  configure(4, 4, 1, 1, 'hF);
+
+  // Torus output: use up the east VC1 credits
+  hold_credit(East, 1, 1);
+  for (int i = 0; i < router_credits[East]; i++) void'(send_spike(West, 1, step, 30));
+  while (!(peer_received(East, 1) == router_credits[East])) @(posedge clk);
+  slot_a = send_spike(West, 1, step, 31);
+  repeat (4) @(posedge clk);
+  slot_b = send_spike(West, 0, step, 30);
+  repeat (500) @(posedge clk);
+  if (remaining_mask(slot_a) != (1 << East))
+    fail("mixed_vc_zero_credit", $sformatf("slot A waits on 0x%x, expected east only",
+                                           remaining_mask(slot_a)));
+  if (remaining_mask(slot_b) != 0)
+    fail("mixed_vc_zero_credit", "slot B did not leave on east VC0");
+  if (peer_received(East, 1) != router_credits[East])
+    fail("mixed_vc_zero_credit", "east VC1 flit without a credit");
+  hold_credit(East, 1, 0);
+  while (!(remaining_mask(slot_a) == 0)) @(posedge clk);
+  $display("torus variant: slot A east branch left after the VC1 credit returned");
+
+  // Local output: ejection queue full behind a stalled core
+  core.ready_stall = 1;
+  repeat (2) @(posedge clk);
+  delivered_before = core.delivered;
+  for (int i = 0; i < 6; i++) void'(send_spike(West, 0, step, 32));
+  repeat (100) @(posedge clk);
+  slot_a = send_spike(West, 0, step, 33);
+  repeat (4) @(posedge clk);
+  slot_b = send_spike(West, 0, step, 30);
+  repeat (500) @(posedge clk);
+  if (remaining_mask(slot_a) != 0)
+    fail("mixed_vc_zero_credit", "slot A north branch held by the full ejection queue");
+  if (remaining_mask(slot_b) != 0)
+    fail("mixed_vc_zero_credit", "slot B held by the full ejection queue");
+  if (!core.side_step.exists(slot_a))
+    fail("mixed_vc_zero_credit", "slot A ejected while the core withheld ej_tready");
+  if (core.delivered != delivered_before)
+    fail("mixed_vc_zero_credit", "ejection while ej_tready was low");
+  core.ready_stall = 0;
+  close_step(step);
+  step_now++;
+  $display("local variant: slot A local branch ejected after ej_tready returned");
+  final_checks();
+endtask
+
+// Every spike followed at once by its token, with 1 and with 8 credits
+task automatic test_token_follows_spike();
+  int credits[2] = '{1, 8};
+  int masks[5] = '{'h1E, 'h1D, 'h18, 'h14, 'h1F};
+  foreach (credits[phase]) begin
+    reset_plan();
+    for (int p = 0; p < 5; p++) set_entry(50 + p, masks[p]);
+    foreach (router_credits[p]) begin
+      router_credits[p] = credits[phase];
+      peer_credits[p] = credits[phase];
+    end
+    configure(4, 4, 1, 1, 'hF);
+    core.max_gap = 0;
+    for (int step = step_now; step < step_now + 40; step++) begin
+      for (int p = 0; p < 4; p++)
+        for (int vc = 0; vc < 2; vc++) if (live_vc(p, vc, 1)) void'(peer_spike(p, vc, step, 50 + p));
+      void'(core_spike(step, 54));
+    end
+    run_steps(step_now, 40);
+    step_now += 40;
+    final_checks();
+    $display("credits %0d: 40 steps released, %0d branches checked", credits[phase],
+             branches_seen);
+  end
+  foreach (router_credits[p]) begin
+    router_credits[p] = 8;
+    peer_credits[p] = 8;
+  end
+endtask
+
+// All five inputs offered a flit every cycle
+task automatic test_saturation();
+  int routes[5][4] = '{
+      '{West, North, South, -1},
+      '{East, North, South, -1},
+      '{South, Local, -1, -1},
+      '{North, Local, -1, -1},
+      '{East, West, -1, -1}
+  };
+  int weights[5][4] = '{'{2, 1, 1, 0}, '{2, 1, 1, 0}, '{1, 1, 0, 0}, '{1, 1, 0, 0}, '{1, 1, 0, 0}};
+  int per_input = 4000;
+  int warmup = 500;
+  int window = 2500;
+  int step = step_now;
+  bit low = 0;
+
+  reset_plan();
+  for (int out = 0; out < 5; out++) set_entry(60 + out, 1 << out);
+  configure(4, 4, 1, 1, 'hF);
+  for (int p = 0; p < 4; p++) set_credit_delay(p, 3, 3);
+  core.ready_percent = 100;
+  core.max_gap = 0;
+
+  for (int p = 0; p < 5; p++) begin
+    int total = 0;
+    foreach (weights[p][k]) total += weights[p][k];
+    for (int i = 0; i < per_input; i++) begin
+      int draw = $urandom % total;
+      int k = 0;
+      while (draw >= weights[p][k]) begin
+        draw -= weights[p][k];
+        k++;
+      end
+      if (p == Local) void'(core_spike(step, 60 + routes[p][k]));
+      else void'(peer_spike(p, $urandom % 2, step, 60 + routes[p][k]));
+    end
+  end
+
+  fork
+    run_steps(step, 1);
+    begin
+      repeat (warmup) @(posedge clk);
+      measuring = 1;
+      repeat (window) @(posedge clk);
+      measuring = 0;
+    end
+  join
+  step_now++;
+
+  $display("Load over %0d cycles after %0d cycles of warm-up (output target 70%%)",
+           measured_cycles, warmup);
+  $display("%-6s %8s %8s", "port", "output", "input");
+  for (int out = 0; out < 5; out++) begin
+    real share = 100.0 * real'(busy_cycles[out]) / real'(measured_cycles);
+    real taken = 100.0 * real'(taken_cycles[out]) / real'(measured_cycles);
+    $display("%-6s %7.1f%% %7.1f%%", port_name(out), share, taken);
+    if (share < 70.0) low = 1;
+  end
+  $display("local injection offered in %0.1f%% of the cycles",
+           100.0 * real'(offered_cycles) / real'(measured_cycles));
+  final_checks();
+  if (low) fail("saturation", "an output is below 70% busy");
+endtask
+
+// Steps that carry only tokens
+task automatic test_step_no_spikes();
+  reset_plan();
+  configure(4, 4, 1, 1, 'hF);
+  run_steps(step_now, 6);
+  step_now += 6;
+  final_checks();
+  configure(4, 4, 0, 0, 'hF);
+  run_steps(step_now, 6);
+  step_now += 6;
+  final_checks();
+  $display("%0d token-only steps released", core.releases);
+  if (core.releases != 12) fail("step_no_spikes", $sformatf("%0d releases", core.releases));
+endtask
+
+// Random multicast traffic with random credit delays and ejection back-pressure
+task automatic test_random_traffic();
+  int positions[5][3] = '{'{1, 1, 'hF}, '{0, 0, 'hF}, '{3, 3, 'hF}, '{2, 0, 'hF}, '{1, 2, 'h7}};
+  int steps = 50;
+  foreach (positions[phase]) begin
+    bit stop_noise = 0;
+    reset_plan();
+    for (int tree = 0; tree < 64; tree++) set_entry(200 + tree, $urandom % 32);
+    foreach (router_credits[p]) begin
+      router_credits[p] = pick(1, 8);
+      peer_credits[p] = pick(1, 8);
+    end
+    configure(4, 4, positions[phase][0], positions[phase][1], positions[phase][2]);
+    for (int p = 0; p < 4; p++) begin
+      set_credit_delay(p, 1, pick(1, 16));
+      `SET_PEER(p, tx_idle_percent, pick(0, 40))
+    end
+    core.ready_percent = pick(30, 95);
+    core.max_gap = pick(0, 6);
+
+    for (int step = step_now; step < step_now + steps; step++) begin
+      for (int p = 0; p < 4; p++)
+        for (int i = pick(0, 14); i > 0 && port_enable[p]; i--) begin
+          int vc = $urandom % 2;
+          if (!live_vc(p, vc, 1)) vc = 1 - vc;
+          void'(peer_spike(p, vc, step, 200 + $urandom % 64));
+        end
+      for (int i = pick(0, 14); i > 0; i--) void'(core_spike(step, 200 + $urandom % 64));
+    end
+
+    fork
+      run_steps(step_now, steps);
+      while (!stop_noise) begin
+        int port;
+        int vc;
+        port = $urandom % 4;
+        vc = $urandom % 2;
+        repeat (pick(50, 600)) @(posedge clk);
+        if (stop_noise) break;
+        hold_credit(port, vc, 1);
+        if ($urandom % 3 == 0) core.ready_stall = 1;
+        repeat (pick(20, 400)) @(posedge clk);
+        hold_credit(port, vc, 0);
+        core.ready_stall = 0;
+      end
+      begin
+        while (!(core.releases >= step_now + steps)) @(posedge clk);
+        stop_noise = 1;
+      end
+    join
+    for (int p = 0; p < 4; p++)
+      for (int vc = 0; vc < 2; vc++) hold_credit(p, vc, 0);
+    core.ready_stall = 0;
+    step_now += steps;
+    final_checks();
+    $display("phase %0d at (%0d,%0d): %0d steps, %0d branches, %0d core deliveries", phase, pos_x,
+             pos_y, steps, branches_seen, core.delivered);
+  end
+endtask
+
+// One APB access with its expected pslverr and wait cycles
+task automatic access(bit write_access, int word, logic [31:0] data, logic [3:0] strb,
+                      bit expect_error, string what, output logic [31:0] rdata);
+  logic err;
+  logic [13:0] addr = 14'((word << 2) | ($urandom % 4));
+  if (write_access) apb.write(addr, data, strb, err);
+  else apb.read(addr, rdata, err);
+  if (err !== expect_error)
+    fail("apb", $sformatf("%s: pslverr %b, expected %b", what, err, expect_error));
+endtask
+
+task automatic check_word(int word, logic [31:0] expected_value, logic [31:0] mask, string what);
+  logic [31:0] data;
+  access(0, word, 0, 0, 0, what, data);
+  if ((data & mask) !== (expected_value & mask))
+    fail("apb", $sformatf("%s: word 0x%03h reads 0x%08h, expected 0x%08h", what, word, data,
+                          expected_value & mask));
+endtask
+
+task automatic write_expect(int word, logic [31:0] data, logic [3:0] strb, bit expect_error,
+                            string what);
+  logic [31:0] unused;
+  access(1, word, data, strb, expect_error, what, unused);
+endtask
+
+// Reset values, access rights, strobes, locks and table wait states
+task automatic test_apb_registers();
+  logic [31:0] data;
+  int unmapped[] = '{'h00F, 'h011, 'h01F, 'h02D, 'h03F, 'h100, 'h3FF, 'h800, 'hFFF};
+
+  // Reset values
+  check_word(RegId, IdValue, '1, "ID");
+  check_word(RegCtrl, 0, 'h1, "CTRL reset");
+  check_word(RegPosition, 0, 'hFFFF, "POSITION reset");
+  check_word(RegSize, 0, 'hFFFF, "SIZE reset");
+  check_word(RegPortEnable, 0, 'hF, "PORT_ENABLE reset");
+  check_word(RegCredits, 'h8888, 'hFFFF, "CREDITS reset");
+  check_word(RegFlush, 'h4, 'h01FF_000F, "FLUSH reset");
+  check_word(RegFlushFlags, 0, 'h01FF_01FF, "FLUSH_FLAGS reset");
+  check_word(RegRemoteCmd, 0, '1, "REMOTE_CMD reads as 0");
+  check_word(RegRemoteStatus, 0, 'hFF, "REMOTE_STATUS reset");
+  check_word(RegRemoteTimeout, 'h010000, 'hFF_FFFF, "REMOTE_TIMEOUT reset");
+  check_word(RegErrStatus, 0, 'h1FFF, "ERR_STATUS reset");
+  for (int n = 0; n < NumErrClasses; n++) check_word(RegErrCount + n, 0, 'hFFFF, "ERR_COUNT reset");
+  if (apb.last_wait_cycles != 0) fail("apb", "control register read took wait states");
+
+  // Read-only and unmapped words
+  write_expect(RegId, 0, 'hF, 1, "write to ID");
+  check_word(RegId, IdValue, '1, "ID after write");
+  write_expect(RegFlushFlags, '1, 'hF, 1, "write to FLUSH_FLAGS");
+  write_expect(RegRemoteStatus, '1, 'hF, 1, "write to REMOTE_STATUS");
+  write_expect(RegRemoteRdata, '1, 'hF, 1, "write to REMOTE_RDATA");
+  foreach (unmapped[i]) begin
+    access(0, unmapped[i], 0, 0, 1, $sformatf("read of unmapped 0x%03h", unmapped[i]), data);
+    write_expect(unmapped[i], '1, 'hF, 1, $sformatf("write of unmapped 0x%03h", unmapped[i]));
+  end
+  for (int n = 0; n < NumErrClasses; n++) write_expect(RegErrCount + n, '1, 'hF, 0, "ERR_COUNT write");
+
+  // Plain registers and byte strobes
+  write_expect(RegCtrl, 1, 'hF, 0, "CTRL write");
+  check_word(RegCtrl, 1, 'h1, "CTRL");
+  write_expect(RegCtrl, 0, 'hF, 0, "CTRL write");
+  write_expect(RegRemoteDest, 'h0000_0302, 'hF, 0, "REMOTE_DEST write");
+  write_expect(RegRemoteDest, 'h0000_0A0B, 'h1, 0, "REMOTE_DEST low byte");
+  check_word(RegRemoteDest, 'h0000_030B, 'hFFFF, "REMOTE_DEST strobes");
+  write_expect(RegRemoteAddr, 'h0000_0ABC, 'hF, 0, "REMOTE_ADDR write");
+  check_word(RegRemoteAddr, 'h0ABC, 'hFFF, "REMOTE_ADDR");
+  write_expect(RegRemoteWdata, 'h1234_5678, 'hF, 0, "REMOTE_WDATA write");
+  write_expect(RegRemoteWdata, 'hAA00_00BB, 'h9, 0, "REMOTE_WDATA bytes 0 and 3");
+  check_word(RegRemoteWdata, 'hAA34_56BB, '1, "REMOTE_WDATA strobes");
+  write_expect(RegRemoteTimeout, 'h0012_3456, 'hF, 0, "REMOTE_TIMEOUT write");
+  check_word(RegRemoteTimeout, 'h12_3456, 'hFF_FFFF, "REMOTE_TIMEOUT");
+  write_expect(RegRemoteTimeout, 'h0001_0000, 'hF, 0, "REMOTE_TIMEOUT restore");
+
+  // Lock A
+  write_expect(RegPosition, 'h0201, 'hF, 0, "POSITION with ports disabled");
+  write_expect(RegSize, 'h0303, 'hF, 0, "SIZE with ports disabled");
+  write_expect(RegPosition, 'hFF03, 'h1, 0, "POSITION low byte");
+  check_word(RegPosition, 'h0203, 'hFFFF, "POSITION strobes");
+  write_expect(RegPortEnable, 'h1, 'hF, 0, "enable east");
+  write_expect(RegPosition, 'h0101, 'hF, 1, "POSITION with east enabled");
+  write_expect(RegSize, 'h0101, 'hF, 1, "SIZE with east enabled");
+  check_word(RegPosition, 'h0203, 'hFFFF, "POSITION kept under lock A");
+  check_word(RegSize, 'h0303, 'hFFFF, "SIZE kept under lock A");
+
+  // Lock B, with east still enabled
+  write_expect(RegCredits, 'h8884, 'hF, 1, "CREDITS change of an enabled port");
+  write_expect(RegCredits, 'h8848, 'hF, 0, "CREDITS change of a disabled port");
+  check_word(RegCredits, 'h8848, 'hFFFF, "CREDITS");
+  write_expect(RegCredits, 'h8808, 'hF, 1, "CREDITS field 0");
+  write_expect(RegCredits, 'h8898, 'hF, 1, "CREDITS field 9");
+  write_expect(RegCredits, 'h1000, 'h2, 1, "CREDITS byte 1 with a zero field");
+  check_word(RegCredits, 'h8848, 'hFFFF, "CREDITS after refused writes");
+  write_expect(RegCredits, 'h1148, 'h2, 0, "CREDITS byte 1");
+  check_word(RegCredits, 'h1148, 'hFFFF, "CREDITS byte 1 write");
+
+  // Lock C
+  write_expect(RegFlush, 'h1, 'hF, 1, "FLUSH.PARITY with a port enabled");
+  check_word(RegFlush, 'h4, 'hF, "FLUSH kept under lock C");
+  write_expect(RegPortEnable, 'h0, 'hF, 0, "disable east");
+  write_expect(RegFlush, 'h1, 'hF, 0, "FLUSH.PARITY with ports disabled");
+  check_word(RegFlush, 'hD, 'hF, "FLUSH.PARITY and INJ_PARITY after write");
+  write_expect(RegFlush, 'h0, 'hF, 0, "FLUSH.PARITY back to 0");
+  check_word(RegFlush, 'h4, 'hF, "FLUSH after write");
+  write_expect(RegCredits, 'h8888, 'hF, 0, "CREDITS restore");
+
+  // Table window: strobes, zero bits 7:5 and wait states
+  write_expect(RegTable + 3, 'h0403_0201, 'hF, 0, "table word write");
+  if (apb.last_wait_cycles < 1)
+    fail("apb", $sformatf("table write took %0d wait states", apb.last_wait_cycles));
+  write_expect(RegTable + 3, 'hFFFF_FFFF, 'h5, 0, "table write bytes 0 and 2");
+  check_word(RegTable + 3, 'h041F_021F, '1, "table strobes and bits 7:5");
+  if (apb.last_wait_cycles < 2)
+    fail("apb", $sformatf("table read took %0d wait states", apb.last_wait_cycles));
+  write_expect(RegTable + 'h3FF, 'h1F10_0807, 'hF, 0, "last table word");
+  check_word(RegTable + 'h3FF, 'h1F10_0807, '1, "last table word");
+
+  // Errors so far: none
+  check_word(RegErrStatus, 0, 'h1FFF, "ERR_STATUS after register tests");
+  write_expect(RegErrStatus, 'h1FFF, 'hF, 0, "ERR_STATUS clear");
+endtask
+
+// Every error class provoked at the ports, with counters and sticky bits
+task automatic test_errors();
+  int step = step_now;
+  logic [31:0] data;
+  flit_t flit;
+
+  // Tile (0,0): west and south inputs are dateline inputs, north is disabled
+  reset_plan();
+  set_entry(80, (1 << West) | (1 << Local));
+  set_entry(81, (1 << North) | (1 << Local));
+  set_entry(82, 0);
+  set_entry(83, 1 << West);
+  set_entry(84, 1 << Local);
+  configure(4, 4, 0, 0, 'hB);
+
+  // CREDIT_OVERFLOW: a credit on a full counter
+  `SET_PEER(East, spurious[0], 1)
+  fa_ref_add_errors(pos_x, pos_y, ErrCreditOverflow, 1);
+  repeat (10) @(posedge clk);
+
+  // TURN, DISABLED_BRANCH and NO_BRANCH at the route stage
+  void'(send_spike(West, 1, step, 80));
+  void'(send_spike(East, 0, step, 81));
+  void'(send_spike(East, 0, step, 82));
+
+  // BAD_VC: VC3 takes no slot
+  `ON_PEER(East, force_send(3, make_spike(step, 84, 9, 9, next_id++)))
+  fa_ref_add_errors(pos_x, pos_y, ErrBadVc, 1);
+
+  // BAD_TYPE: management flit on VC0, spike on VC2, management type from the core
+  `ON_PEER(East, send(0, make_mgmt(TypeWrite, 0, 0, RegCtrl, 0, 0)))
+  `ON_PEER(East, send(2, make_spike(step, 84, 9, 9, next_id++)))
+  core.inject_raw(make_mgmt(TypeWrite, 0, 0, RegCtrl, 0, 1), step);
+  fa_ref_add_errors(pos_x, pos_y, ErrBadType, 3);
+
+  // DEAD_CHANNEL: a flit at the disabled north port, and VC0 on the west dateline input
+  `ON_PEER(North, force_send(0, make_spike(step, 84, 9, 9, next_id++)))
+  fa_ref_add_errors(pos_x, pos_y, ErrDeadChannel, 1);
+  `SET_PEER(West, allow_dead, 1)
+  void'(send_spike(West, 0, step, 84));
+
+  // UNDELIVERABLE: outside the torus, and through the disabled north port
+  `ON_PEER(East, send(2, make_mgmt(TypeWrite, 9, 0, RegRemoteWdata, 0, 0)))
+  `ON_PEER(East, send(2, make_mgmt(TypeWrite, 0, 1, RegRemoteWdata, 0, 0)))
+  fa_ref_add_errors(pos_x, pos_y, ErrUndeliverable, 2);
+
+  // STRAY_RESPONSE and REMOTE_REJECT at the local management unit
+  `ON_PEER(East, send(2, make_mgmt(TypeResponse, 0, 0, RegId, 0, 0)))
+  fa_ref_add_errors(pos_x, pos_y, ErrStrayResponse, 1);
+  `ON_PEER(East, send(2, make_mgmt(TypeWrite, 0, 0, RegId, 0, 'h1234)))
+  fa_ref_add_errors(pos_x, pos_y, ErrRemoteReject, 1);
+
+  // INJ_PARITY: a spike of the wrong parity from the core
+  flit = make_spike(step + 1, 84, 0, 0, next_id++);
+  core.inject_raw(flit, step);
+  fa_ref_add_errors(pos_x, pos_y, ErrInjParity, 1);
+
+  // SLOT_OVERFLOW: west output VC1 blocked, east input VC0 filled, one more forced
+  hold_credit(West, 1, 1);
+  for (int i = 0; i < router_credits[West] + 8; i++) void'(send_spike(East, 0, step, 83));
+  while (peer_received(West, 1) < router_credits[West]) @(posedge clk);
+  repeat (200) @(posedge clk);
+  begin
+    int left;
+    `GET_PEER(East, left, tx_count[0])
+    if (left != 0) fail("errors", $sformatf("east peer still holds %0d VC0 credits", left));
+  end
+  `ON_PEER(East, force_send(0, make_spike(step, 83, 9, 9, next_id++)))
+  fa_ref_add_errors(pos_x, pos_y, ErrSlotOverflow, 1);
+  repeat (20) @(posedge clk);
+  hold_credit(West, 1, 0);
+
+  // TOKEN_REPEAT: the west token twice before the step can retire
+  `ON_PEER(West, send(1, make_token(step)))
+  `ON_PEER(West, send(1, make_token(step)))
+  fa_ref_add_errors(pos_x, pos_y, ErrTokenRepeat, 1);
+  repeat (100) @(posedge clk);
+  for (int p = 0; p < 4; p++) if (port_enable[p] && p != West) peer_tokens(p, step);
+  core.inject_token(step);
+  while (!step_done(step)) @(posedge clk);
+  step_now++;
+  final_checks();
+
+  // Sticky bits clear one at a time, counters on any write
+  write_expect(RegErrStatus, 1 << ErrTurn, 'hF, 0, "ERR_STATUS clear TURN");
+  check_word(RegErrStatus, 'h1FFE, 'h1FFF, "ERR_STATUS after clearing TURN");
+  check_word(RegErrCount + ErrTurn, 1, 'hFFFF, "ERR_COUNT0 kept when its status bit clears");
+  write_expect(RegErrCount + ErrBadVc, 0, 'hF, 0, "ERR_COUNT3 write");
+  check_word(RegErrCount + ErrBadVc, 0, 'hFFFF, "ERR_COUNT3 after a write");
+  check_word(RegErrStatus, 'h1FFE, 'h1FFF, "ERR_STATUS after a counter write");
+  write_expect(RegErrStatus, '1, 'hF, 0, "ERR_STATUS clear all");
+  check_word(RegErrStatus, 0, 'h1FFF, "ERR_STATUS after clearing");
+endtask
+
+// Reset in the middle of random traffic, then a clean restart
+task automatic test_reset_mid_traffic();
+  logic [31:0] word_before;
+  reset_plan();
+  for (int tree = 0; tree < 32; tree++) set_entry(100 + tree, $urandom % 32);
+  configure(4, 4, 1, 1, 'hF);
+  for (int step = step_now; step < step_now + 6; step++) begin
+    for (int p = 0; p < 4; p++)
+      for (int i = pick(4, 12); i > 0; i--) void'(peer_spike(p, $urandom % 2, step, 100 + $urandom % 32));
+    for (int i = pick(4, 12); i > 0; i--) void'(core_spike(step, 100 + $urandom % 32));
+  end
+  apb.read_word(RegTable + 100 / 4, word_before);
+
+  fork
+    run_steps(step_now, 6);
+    begin
+      while (core.releases < step_now + 2) @(posedge clk);
+      repeat (pick(5, 40)) @(posedge clk);
+    end
+  join_any
+  disable fork;
+  $display("reset at cycle %0d after %0d releases", cycle, core.releases);
+  rst_n <= 0;
+  repeat (8) @(posedge clk);
+  for (int p = 0; p < 4; p++) `ON_PEER(p, stop())
+  expected.delete();
+  peer_plan.delete();
+  core.plan.delete();
+  core.restart(0);
+  rst_n <= 1;
+  step_now = 0;
+
+  // Reset values, and the table keeps its contents
+  check_word(RegCtrl, 0, 'h1, "CTRL after reset");
+  check_word(RegPortEnable, 0, 'hF, "PORT_ENABLE after reset");
+  check_word(RegFlush, 'h4, 'h01FF_000F, "FLUSH after reset");
+  check_word(RegFlushFlags, 0, 'h01FF_01FF, "FLUSH_FLAGS after reset");
+  check_word(RegErrStatus, 0, 'h1FFF, "ERR_STATUS after reset");
+  check_word(RegTable + 100 / 4, word_before, '1, "table word kept through reset");
+
+  configure(4, 4, 1, 1, 'hF);
+  for (int step = 0; step < 4; step++) begin
+    for (int p = 0; p < 4; p++)
+      for (int i = pick(2, 8); i > 0; i--) void'(peer_spike(p, $urandom % 2, step, 100 + $urandom % 32));
+    for (int i = pick(2, 8); i > 0; i--) void'(core_spike(step, 100 + $urandom % 32));
+  end
+  run_steps(0, 4);
+  step_now = 4;
+  final_checks();
+endtask
+
+// APB, an injection and a link flit in the first cycle after reset
+task automatic test_first_cycle_access();
+  logic [31:0] data;
+  logic err;
+  flit_t early;
+  reset_plan();
+  set_entry(70, 1 << Local);
+  configure(4, 4, 1, 1, 'hF);
+  for (int p = 0; p < 4; p++) `ON_PEER(p, stop())
+  rst_n <= 0;
+  repeat (6) @(posedge clk);
+
+  // Stimulus set up in mid-cycle, so that it is driven from the last edge of reset
+  @(negedge clk);
+  early = make_spike(0, 70, 1, 1, next_id++);
+  core.present_in_reset = 1;
+  void'(core.queue_beat(early, 0, 1, 0));
+  `SET_PEER(East, force_in_reset, 1)
+  `ON_PEER(East, force_send(0, make_spike(0, 70, 5, 5, next_id++)))
+  @(posedge clk);
+  rst_n <= 1;
+  apb.transfer(0, 14'(RegId << 2), 0, 0, data, err, 1);
+  core.present_in_reset = 0;
+  `SET_PEER(East, force_in_reset, 0)
+  if (err || data != IdValue)
+    fail("first_cycle", $sformatf("ID read in the first cycle: 0x%08h, pslverr %b", data, err));
+  if (apb.last_wait_cycles != 0)
+    fail("first_cycle", $sformatf("ID read waited %0d cycles", apb.last_wait_cycles));
+  repeat (5) @(posedge clk);
+  if (core.accepted != core.queued - 1)
+    fail("first_cycle", "injection accepted before CTRL.ENABLE");
+  check_word(RegErrCount + ErrDeadChannel, 1, 'hFFFF, "DEAD_CHANNEL after a flit in the first cycle");
+  check_word(RegErrStatus, 1 << ErrDeadChannel, 'h1FFF, "ERR_STATUS after the first cycle");
+
+  // The held beat goes in once the tile is up
+  configure(4, 4, 1, 1, 'hF);
+  step_now = 0;
+  close_step(0);
+  step_now = 1;
+  final_checks();
+  if (core.delivered != 1) fail("first_cycle", $sformatf("%0d deliveries, expected 1", core.delivered));
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "unicast_multicast": test_unicast_multicast();
+    "latency": test_latency();
+    "blocked_branch": test_blocked_branch();
+    "credit_exhaustion": test_credit_exhaustion();
+    "mixed_vc_zero_credit": test_mixed_vc_zero_credit();
+    "token_follows_spike": test_token_follows_spike();
+    "saturation": test_saturation();
+    "step_no_spikes": test_step_no_spikes();
+    "random_traffic": test_random_traffic();
+    "apb_registers": test_apb_registers();
+    "errors": test_errors();
+    "reset_mid_traffic": test_reset_mid_traffic();
+    "first_cycle_access": test_first_cycle_access();
+    default: fail("tb", {"unknown test ", name});
+  endcase
+endtask

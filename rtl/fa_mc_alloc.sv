@@ -1,8 +1,10 @@
-// Multicast switch allocator. We allocate output first in one pass: every output
-// picks one of its requesting VCs and then one input, each input accepts one of its
-// grants and sends one slot, and that slot also leaves on every other output that
-// granted the input where its own branch is eligible. Round-robin pointers move only
-// for grants that were used.
+// Multicast switch allocator. We allocate output first in two iSLIP-style
+// iterations: every output picks one of its requesting VCs and then one input,
+// each input accepts one of its grants and sends one slot, and that slot also
+// leaves on every other output that granted the input where its own branch is
+// eligible. The second iteration repeats this for the outputs and inputs that the
+// first one left unmatched. Only first-iteration matches move the output and
+// accept pointers.
 
 module fa_mc_alloc
   import fa_pkg::*;
@@ -44,6 +46,26 @@ module fa_mc_alloc
     spike_vec_t upper;
     upper = request & mask;
     return (upper != '0) ? first_one(upper) : first_one(request);
+  endfunction
+
+  // Same choice as rr_pick for the port and VC arbiters on the grant path. We
+  // build it as a priority matrix, where a request loses to every request ahead
+  // of it in round-robin order, because that is shallower than the prefix form
+  // and the two iterations have to fit in one cycle.
+  function automatic port_vec_t rr_grant(input port_vec_t request, input port_vec_t mask);
+    port_vec_t result;
+    for (int p = 0; p < NumPorts; p++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int q = 0; q < NumPorts; q++) begin
+        if (q != p) begin
+          beaten = beaten ||
+              (request[q] && ((mask[q] && !mask[p]) || (mask[q] == mask[p] && q < p)));
+        end
+      end
+      result[p] = request[p] && !beaten;
+    end
+    return result;
   endfunction
 
   function automatic spike_vec_t mask_after(input spike_vec_t grant);
@@ -213,7 +235,8 @@ module fa_mc_alloc
     end
   end
 
-  // Output stage: the VC and input arbiters work in parallel
+  // Output stage of the first iteration. The VC and input arbiters work in
+  // parallel.
   vc_vec_t   vc_mask    [NumPorts];
   port_vec_t input_mask [NumPorts] [NumVcs];
   port_vec_t request    [NumPorts] [NumVcs];
@@ -228,13 +251,11 @@ module fa_mc_alloc
         assign request[o][v][i] = has_branch[i][o][v] && eligible[i][o][v];
       end
 
-      assign vc_request[o][v] = (request[o][v] != '0);
-      assign input_grant[o][v] = port_vec_t'(rr_pick(
-          spike_vec_t'(request[o][v]), spike_vec_t'(input_mask[o][v])
-      ));
+      assign vc_request[o][v]  = (request[o][v] != '0);
+      assign input_grant[o][v] = rr_grant(request[o][v], input_mask[o][v]);
     end
 
-    assign vc_grant[o] = vc_vec_t'(rr_pick(spike_vec_t'(vc_request[o]), spike_vec_t'(vc_mask[o])));
+    assign vc_grant[o] = vc_vec_t'(rr_grant(port_vec_t'(vc_request[o]), port_vec_t'(vc_mask[o])));
 
     always_comb begin
       grant[o] = '0;
@@ -242,32 +263,115 @@ module fa_mc_alloc
         grant[o] = grant[o] | (input_grant[o][v] & {NumPorts{vc_grant[o][v]}});
       end
     end
-
-    assign xbar_src[o] = port_index(grant[o]);
   end
 
-  // Input stage. The accepted output and its VC select one of the fifteen picks,
-  // flattened as choice index o * NumVcs + v.
+  // Input stage of the first iteration
+  port_vec_t accept_mask   [NumPorts];
+  port_vec_t granted       [NumPorts];
+  port_vec_t accept        [NumPorts];
+  port_vec_t first_matched;
+  port_vec_t ride_via      [NumPorts] [NumPorts];
+  port_vec_t first_depart  [NumPorts];
+  port_vec_t first_used;
+
+  for (genvar i = 0; i < NumPorts; i++) begin : g_first
+    for (genvar o = 0; o < NumPorts; o++) begin : g_out
+      assign granted[i][o] = grant[o][i];
+
+      for (genvar other = 0; other < NumPorts; other++) begin : g_other
+        logic [NumVcs-1:0] via_vc;
+
+        for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+          assign via_vc[v] = vc_grant[o][v] && pick_ride[i][o][v][other];
+        end
+
+        assign ride_via[i][o][other] = |via_vc;
+      end
+    end
+
+    assign accept[i] = rr_grant(granted[i], accept_mask[i]);
+    assign first_matched[i] = (granted[i] != '0);
+
+    // The ride-along set depends only on the output stage, so the accept
+    // arbiter result enters late
+    always_comb begin
+      port_vec_t ride_set;
+      ride_set = '0;
+      for (int o = 0; o < NumPorts; o++) begin
+        ride_set = ride_set | (ride_via[i][o] & {NumPorts{accept[i][o]}});
+      end
+      first_depart[i] = granted[i] & ride_set;
+    end
+  end
+
+  for (genvar o = 0; o < NumPorts; o++) begin : g_first_used
+    port_vec_t users;
+
+    for (genvar i = 0; i < NumPorts; i++) begin : g_in
+      assign users[i] = first_depart[i][o];
+    end
+
+    assign first_used[o] = (users != '0);
+  end
+
+  // Second iteration. Its arbiters see only the requests of inputs without a
+  // first grant, so they run while the other inputs accept, and an output that
+  // the first match used drops its grant afterwards. The output pointers stay
+  // where the first iteration leaves them, which keeps them desynchronised as
+  // in iSLIP.
+  port_vec_t second_request    [NumPorts] [NumVcs];
+  vc_vec_t   second_vc_request [NumPorts];
+  vc_vec_t   second_vc_grant   [NumPorts];
+  port_vec_t second_input_grant[NumPorts] [NumVcs];
+  port_vec_t second_grant      [NumPorts];
+  port_vec_t second_granted    [NumPorts];
+  port_vec_t second_accept     [NumPorts];
+
+  for (genvar o = 0; o < NumPorts; o++) begin : g_second_output
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      assign second_request[o][v] = request[o][v] & ~first_matched;
+      assign second_vc_request[o][v] = (second_request[o][v] != '0);
+      assign second_input_grant[o][v] = rr_grant(second_request[o][v], input_mask[o][v]);
+    end
+
+    assign second_vc_grant[o] = vc_vec_t'(rr_grant(
+        port_vec_t'(second_vc_request[o]), port_vec_t'(vc_mask[o])
+    ));
+
+    always_comb begin
+      second_grant[o] = '0;
+      for (int v = 0; v < NumVcs; v++) begin
+        second_grant[o] |= second_input_grant[o][v] & {NumPorts{second_vc_grant[o][v]}};
+      end
+      second_grant[o] = second_grant[o] & {NumPorts{!first_used[o]}};
+    end
+  end
+
+  for (genvar i = 0; i < NumPorts; i++) begin : g_second_input
+    for (genvar o = 0; o < NumPorts; o++) begin : g_out
+      assign second_granted[i][o] = second_grant[o][i];
+    end
+
+    assign second_accept[i] = rr_grant(second_granted[i], accept_mask[i]);
+  end
+
+  // Slot selection. The accepted output and its VC select one of the fifteen
+  // picks, flattened as choice index o * NumVcs + v.
   localparam int unsigned NumChoices = NumPorts * NumVcs;
 
   typedef logic [NumChoices-1:0] choice_vec_t;
 
-  port_vec_t                               accept_mask[NumPorts];
-  port_vec_t                               granted    [NumPorts];
-  port_vec_t                               accept     [NumPorts];
-  vc_vec_t                                 chosen     [NumPorts] [NumPorts];
-  choice_vec_t                             choice     [NumPorts];
-  port_vec_t                               ride       [NumPorts];
-  logic        [NumPorts-1:0][VcWidth-1:0] depart_vc  [NumPorts];
+  vc_vec_t                                 chosen   [NumPorts] [NumPorts];
+  choice_vec_t                             choice   [NumPorts];
+  port_vec_t                               ride     [NumPorts];
+  logic        [NumPorts-1:0][VcWidth-1:0] depart_vc[NumPorts];
 
   for (genvar i = 0; i < NumPorts; i++) begin : g_input
     for (genvar o = 0; o < NumPorts; o++) begin : g_out
-      assign granted[i][o] = grant[o][i];
-      assign chosen[i][o] = vc_grant[o] & {NumVcs{accept[i][o]}};
+      assign chosen[i][o] = (vc_grant[o] & {NumVcs{accept[i][o]}}) |
+          (second_vc_grant[o] & {NumVcs{second_accept[i][o]}});
       assign choice[i][o*NumVcs+:NumVcs] = chosen[i][o];
     end
-
-    assign accept[i] = port_vec_t'(rr_pick(spike_vec_t'(granted[i]), spike_vec_t'(accept_mask[i])));
 
     always_comb begin
       choice_vec_t slot_bit[SlotWidth];
@@ -297,8 +401,8 @@ module fa_mc_alloc
       end
     end
 
-    assign sel_valid[i] = (accept[i] != '0);
-    assign depart[i]    = granted[i] & ride[i];
+    assign sel_valid[i] = first_matched[i] || (second_granted[i] != '0);
+    assign depart[i]    = (granted[i] | second_granted[i]) & ride[i];
 
     // A VC2 flit continuing on the last credit takes the ring's mark
     if (i < NumTorus) begin : g_torus
@@ -323,17 +427,18 @@ module fa_mc_alloc
     end
 
     assign xbar_valid[o] = (users != '0);
+    assign xbar_src[o]   = port_index(first_used[o] ? grant[o] : second_grant[o]);
     for (genvar b = 0; b < VcWidth; b++) begin : g_bit
       assign xbar_vc[o][b] = |(users & vc_bit[b]);
     end
   end
 
-  // Output pointers
+  // Output pointers, moved by first-iteration use only
   for (genvar o = 0; o < NumPorts; o++) begin : g_output_pointer
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         vc_mask[o] <= '0;
-      end else if (xbar_valid[o]) begin
+      end else if (first_used[o]) begin
         vc_mask[o] <= vc_vec_t'(mask_after(spike_vec_t'(vc_grant[o])));
       end
     end
@@ -342,19 +447,20 @@ module fa_mc_alloc
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           input_mask[o][v] <= '0;
-        end else if (xbar_valid[o] && vc_grant[o][v]) begin
+        end else if (first_used[o] && vc_grant[o][v]) begin
           input_mask[o][v] <= port_vec_t'(mask_after(spike_vec_t'(input_grant[o][v])));
         end
       end
     end
   end
 
-  // Input pointers
+  // Input pointers. The accept pointer moves on a first-iteration match, and a
+  // slot pointer moves whenever its pair sends.
   for (genvar i = 0; i < NumPorts; i++) begin : g_input_pointer
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         accept_mask[i] <= '0;
-      end else if (sel_valid[i]) begin
+      end else if (first_matched[i]) begin
         accept_mask[i] <= port_vec_t'(mask_after(spike_vec_t'(accept[i])));
       end
     end

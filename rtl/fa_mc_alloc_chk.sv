@@ -5,21 +5,22 @@ module fa_mc_alloc_chk
 (
     input logic                               clk,
     input logic                               rst_n,
-    input logic [ NumSlots-1:0][NumPorts-1:0] pend        [NumPorts],
-    input logic [ NumSlots-1:0][NumTorus-1:0] vc1         [NumPorts],
+    input logic [ NumSlots-1:0][NumPorts-1:0] pend         [NumPorts],
+    input logic [ NumSlots-1:0][NumTorus-1:0] vc1          [NumPorts],
     input logic [ NumPorts-1:0]               vc2_resp,
-    input logic [   NumVcs-1:0]               cred_avail  [NumTorus],
+    input logic [   NumVcs-1:0]               cred_avail   [NumTorus],
     input logic [ NumTorus-1:0]               cred_nonmark,
     input logic                               ej_room,
     input logic                               mq_room,
     input logic [ NumPorts-1:0]               tok_valid,
     input logic [ NumPorts-1:0]               sel_valid,
-    input logic [SlotWidth-1:0]               sel_slot    [NumPorts],
-    input logic [ NumPorts-1:0]               depart      [NumPorts],
+    input logic [SlotWidth-1:0]               sel_slot     [NumPorts],
+    input logic [ NumPorts-1:0]               depart       [NumPorts],
     input logic [ NumPorts-1:0]               bubble,
     input logic [ NumPorts-1:0]               xbar_valid,
-    input logic [PortWidth-1:0]               xbar_src    [NumPorts],
-    input logic [  VcWidth-1:0]               xbar_vc     [NumPorts]
+    input logic [PortWidth-1:0]               xbar_src     [NumPorts],
+    input logic [  VcWidth-1:0]               xbar_vc      [NumPorts],
+    input logic [ NumPorts-1:0]               first_matched
 );
 
   localparam int unsigned Vc2Base = Vc2 * SlotsPerVc;
@@ -56,8 +57,12 @@ module fa_mc_alloc_chk
   logic [ VcWidth-1:0] sel_vc       [NumPorts] [NumPorts];
   logic [NumPorts-1:0] any_eligible;
   logic [NumPorts-1:0] users        [NumPorts];
+  logic [NumPorts-1:0] requesters   [NumPorts];
 
   always_comb begin
+    for (int o = 0; o < NumPorts; o++) begin
+      requesters[o] = '0;
+    end
     for (int i = 0; i < NumPorts; i++) begin
       any_eligible[i] = 1'b0;
       sel_pend[i]     = '0;
@@ -73,7 +78,8 @@ module fa_mc_alloc_chk
                   branch_vc(
                       PortWidth'(i), SlotWidth'(s), PortWidth'(o))
               )) begin
-            any_eligible[i] = 1'b1;
+            any_eligible[i]  = 1'b1;
+            requesters[o][i] = 1'b1;
           end
         end
         if (sel_slot[i] == SlotWidth'(s)) begin
@@ -149,6 +155,14 @@ module fa_mc_alloc_chk
     a_token_blocks :
     assert property (@(posedge clk) disable iff (!rst_n) tok_valid[o] |-> !xbar_valid[o]);
 
+    // An output left idle while one of its requesters sends nothing must have
+    // lost its second-iteration grant to another requester without a
+    // first-iteration grant, which sent elsewhere.
+    a_second_iteration :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !xbar_valid[o] && (requesters[o] & ~sel_valid) != '0 |->
+        (requesters[o] & ~first_matched & sel_valid) != '0);
+
     if (o < NumTorus) begin : g_torus
       a_vc :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -163,21 +177,22 @@ module fa_mc_alloc_chk
 endmodule
 
 bind fa_mc_alloc fa_mc_alloc_chk u_mc_alloc_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .pend        (pend),
-    .vc1         (vc1),
-    .vc2_resp    (vc2_resp),
-    .cred_avail  (cred_avail),
-    .cred_nonmark(cred_nonmark),
-    .ej_room     (ej_room),
-    .mq_room     (mq_room),
-    .tok_valid   (tok_valid),
-    .sel_valid   (sel_valid),
-    .sel_slot    (sel_slot),
-    .depart      (depart),
-    .bubble      (bubble),
-    .xbar_valid  (xbar_valid),
-    .xbar_src    (xbar_src),
-    .xbar_vc     (xbar_vc)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .pend         (pend),
+    .vc1          (vc1),
+    .vc2_resp     (vc2_resp),
+    .cred_avail   (cred_avail),
+    .cred_nonmark (cred_nonmark),
+    .ej_room      (ej_room),
+    .mq_room      (mq_room),
+    .tok_valid    (tok_valid),
+    .sel_valid    (sel_valid),
+    .sel_slot     (sel_slot),
+    .depart       (depart),
+    .bubble       (bubble),
+    .xbar_valid   (xbar_valid),
+    .xbar_src     (xbar_src),
+    .xbar_vc      (xbar_vc),
+    .first_matched(first_matched)
 );

@@ -178,8 +178,8 @@ entry it uses before the first spike of that tree.
 Allocation
 ----------
 
-The allocator makes one output-first pass per cycle over the pending branches
-of all 120 slots. A branch is eligible when its output VC has room, which means
+The allocator makes two output-first iterations per cycle over the pending
+branches of all 120 slots. A branch is eligible when its output VC has room, which means
 a credit of that VC at a torus output (and the VC2 rule below), a free ejection
 queue entry for a spike to the local output, and a free responder queue entry
 for a management request to the local output. A management response needs no
@@ -202,9 +202,18 @@ An input granted by several outputs accepts one with its own round-robin
 pointer, and the accepted pair selects one of the fifteen picks through an
 AND-OR tree. That slot leaves on the accepted output and on each other output
 that granted the input where the slot's branch is eligible, always on the
-slot's branch VC, which can differ from the VC the output granted (R1). A grant
-the slot cannot use stays idle for the cycle. Pointers move only for grants
-that carried a flit, and a slot pointer only for the accepted pair.
+slot's branch VC, which can differ from the VC the output granted (R1).
+
+Outputs that no slot uses after the first iteration then grant again, this
+time among the inputs that got no first-iteration grant, and those inputs
+accept one with the same arbiters. The second iteration's arbiters see only
+requests from inputs without a first grant, so they run while the first
+iteration's inputs accept, and an output used in the first iteration drops its
+second grant. As in iSLIP, output and accept pointers move only for
+first-iteration matches, while a slot pointer moves whenever its pair sends.
+The single pass lost most idle output cycles to grants declined by an input
+that accepted another output, and the local input, which only competes on VC0,
+was starved at east and west. The second iteration recovers those cycles.
 
 The crossbar is an AND-OR select of the five selected flits per output. At the
 local output it sends spikes to the ejection queue and all other types to the
@@ -393,5 +402,5 @@ Implementation
 ``make synth`` synthesizes the router on the ASAP7 platform of the OpenROAD
 flow, with the five table macros, and times it at the slow corner. The
 constraints set a 2.5 ns clock with 50 ps of uncertainty and 500 ps maximum
-input and output delays. The allocation cycle is the path at risk (R8). No
-result of ``make synth`` is quoted here, because none has been recorded yet.
+input and output delays. The allocation cycle is the path at risk (R8). The
+README gives the figures that ``make synth`` measured.

@@ -66,8 +66,9 @@ module fa_tb_core #(
   logic ej_valid_held;
   logic [63:0] ej_data_held;
 
+  bit ready_seeded = 0;
+
   initial begin
-    void'($urandom(Seed));
     inj_tvalid = 0;
     inj_tdata = '0;
     ej_tready = 0;
@@ -194,6 +195,10 @@ module fa_tb_core #(
 
   // Ejection ready
   always @(posedge clk) begin
+    if (!ready_seeded) begin
+      seed_process(32'(Seed) * 977 + 32'(X) * 31 + 32'(Y));
+      ready_seeded = 1;
+    end
     if (ready_stall) ej_tready <= 0;
     else ej_tready <= chance(ready_percent);
   end

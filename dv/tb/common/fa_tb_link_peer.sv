@@ -66,8 +66,10 @@ module fa_tb_link_peer #(
 
   longint cycle = 0;
 
+  bit tx_seeded = 0;
+  bit rx_seeded = 0;
+
   initial begin
-    void'($urandom(Seed));
     tx_valid = 0;
     tx_vc = 0;
     tx_flit = '0;
@@ -155,6 +157,10 @@ module fa_tb_link_peer #(
     int choice;
     bit ready[3];
     int count;
+    if (!tx_seeded) begin
+      seed_process(32'(Seed) * 977 + 1);
+      tx_seeded = 1;
+    end
     if (!rst_n && !(force_in_reset && forced_flit.size() != 0)) begin
       tx_valid <= 0;
     end else begin
@@ -202,6 +208,10 @@ module fa_tb_link_peer #(
 
   // Receiver: arrivals, link checks and credit returns
   always @(posedge clk) begin
+    if (!rx_seeded) begin
+      seed_process(32'(Seed) * 977 + 2);
+      rx_seeded = 1;
+    end
     cycle <= cycle + 1;
     rx_credit <= 0;
     rx_bubble <= 0;

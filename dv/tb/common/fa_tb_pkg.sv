@@ -240,7 +240,15 @@ package fa_tb_pkg;
     return keep;
   endfunction
 
-  // Random helpers on $urandom so that one seed gives one run
+  // Random numbers. Every process has its own generator, which this simulator
+  // seeds the same in every run, so each process that draws numbers seeds
+  // itself from run_seed first. The bench sets run_seed at time zero.
+  int unsigned run_seed = 1;
+
+  function automatic void seed_process(int unsigned salt);
+    process::self().srandom(int'(run_seed * 32'd2654435761 + salt));
+  endfunction
+
   function automatic int unsigned pick(int unsigned lo, int unsigned hi);
     if (hi <= lo) return lo;
     return lo + ($urandom % (hi - lo + 1));

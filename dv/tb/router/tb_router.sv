@@ -241,6 +241,7 @@ module tb_router;
   peer_plan_t peer_plan[$];
 
   int unsigned next_id = 1;
+  int unsigned branch_count = 0;
   string test_name = "";
   longint watchdog_limit = 400_000;
   bit test_done = 0;
@@ -466,10 +467,21 @@ module tb_router;
     end
   endtask
 
+  // Forked branches draw from their own generators
+  function automatic void seed_branch();
+    seed_process(1000 + branch_count++);
+  endfunction
+
   task automatic run_steps(int first, int count);
     fork
-      core.run_steps(first, count);
-      peers_run(first, count);
+      begin
+        seed_branch();
+        core.run_steps(first, count);
+      end
+      begin
+        seed_branch();
+        peers_run(first, count);
+      end
     join
   endtask
 
@@ -623,12 +635,11 @@ module tb_router;
     if (!$value$plusargs("test=%s", test_name)) test_name = "unicast_multicast";
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("watchdog=%d", watchdog_limit));
+    run_seed = seed;
+    seed_process(0);
     $display("test %s seed %0d", test_name, seed);
     rst_n <= 0;
     repeat (5) @(posedge clk);
-
-    // The components seed the one generator at time zero, so the test seed goes last
-    void'($urandom(seed));
     rst_n <= 1;
     run_test(test_name);
     end_test(1);

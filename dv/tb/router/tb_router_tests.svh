@@ -436,18 +436,21 @@ task automatic test_random_traffic();
 
     fork
       run_steps(step_now, steps);
-      while (!stop_noise) begin
-        int port;
-        int vc;
-        port = $urandom % 4;
-        vc = $urandom % 2;
-        repeat (pick(50, 600)) @(posedge clk);
-        if (stop_noise) break;
-        hold_credit(port, vc, 1);
-        if ($urandom % 3 == 0) core.ready_stall = 1;
-        repeat (pick(20, 400)) @(posedge clk);
-        hold_credit(port, vc, 0);
-        core.ready_stall = 0;
+      begin
+        seed_branch();
+        while (!stop_noise) begin
+          int port;
+          int vc;
+          port = $urandom % 4;
+          vc = $urandom % 2;
+          repeat (pick(50, 600)) @(posedge clk);
+          if (stop_noise) break;
+          hold_credit(port, vc, 1);
+          if ($urandom % 3 == 0) core.ready_stall = 1;
+          repeat (pick(20, 400)) @(posedge clk);
+          hold_credit(port, vc, 0);
+          core.ready_stall = 0;
+        end
       end
       begin
         while (!(core.releases >= step_now + steps)) @(posedge clk);
@@ -696,6 +699,7 @@ task automatic test_reset_mid_traffic();
   fork
     run_steps(step_now, 6);
     begin
+      seed_branch();
       while (core.releases < step_now + 2) @(posedge clk);
       repeat (pick(5, 40)) @(posedge clk);
     end

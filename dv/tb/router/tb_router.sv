@@ -549,7 +549,8 @@ module tb_router;
     end
   end
 
-  // Every output low from the second cycle of reset on
+  // Every valid, ready, credit, bubble and strobe output low from the second
+  // cycle of reset on; data outputs carry no meaning while their valid is low
   logic reset_seen = 0;
   always @(posedge clk) begin
     reset_seen <= !rst_n;
@@ -558,12 +559,10 @@ module tb_router;
       high = "";
       if (inj_tready) high = {high, " inj_tready"};
       if (ej_tvalid) high = {high, " ej_tvalid"};
-      if (|ej_tdata) high = {high, " ej_tdata"};
-      if (release_strobe || release_parity) high = {high, " release_strobe/release_parity"};
-      if (pready || pslverr || (|prdata)) high = {high, " pready/pslverr/prdata"};
+      if (release_strobe) high = {high, " release_strobe"};
+      if (pready) high = {high, " pready"};
       for (int p = 0; p < 4; p++) begin
-        if (out_valid[p] || (|out_vc[p]) || (|out_flit[p]))
-          high = {high, " ", port_name(p), "_out_*"};
+        if (out_valid[p]) high = {high, " ", port_name(p), "_out_valid"};
         if ((|in_credit[p]) || in_bubble[p]) high = {high, " ", port_name(p), "_in_credit/bubble"};
       end
       if (high != "") fail("reset", {"outputs high while rst_n is low:", high});

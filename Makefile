@@ -81,8 +81,12 @@ $(BUILD)/ref/selftest: dv/ref/fa_ref.c dv/ref/fa_ref.h dv/ref/fa_ref_selftest.c
 	@mkdir -p $(BUILD)/ref
 	@gcc -O2 -Wall -Wextra -o $@ dv/ref/fa_ref_selftest.c dv/ref/fa_ref.c
 
+# Benches named in the test list are built side by side first
+BENCHES := $(sort $(filter-out ref,$(shell grep -v '^\#' dv/tests.list | cut -d' ' -f1)))
 test:
-	@mkdir -p $(BUILD)
+	@mkdir -p $(BUILD)/logs
+	-@$(MAKE) --no-print-directory -k -j 3 $(BENCHES:%=$(BUILD)/%/tb) $(BUILD)/ref/selftest \
+	  > $(BUILD)/logs/prebuild.log 2>&1
 	@dv/run_tests.sh dv/tests.list $(BUILD) $(RESULTS)
 
 # Murphi models of the flush protocol (outside CI)

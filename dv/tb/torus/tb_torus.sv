@@ -19,7 +19,7 @@ module tb_torus;
 
   string test_name = "";
   int unsigned seed = 1;
-  longint watchdog_cycles = 400000;
+  longint watchdog_cycles = 20000;
   bit gate_clocks = 1;
   bit finished = 0;
   bit trace = 0;
@@ -1238,6 +1238,8 @@ module tb_torus;
     longint limit;
     if (!$value$plusargs("test=%s", test_name)) test_name = "torus4x4_random";
     void'($value$plusargs("seed=%d", seed));
+    // Every test ends within about 6000 cycles on a working design
+    watchdog_cycles = test_name inside {"rings", "long_links", "stuck_output"} ? 40000 : 20000;
     if ($value$plusargs("watchdog=%d", limit)) watchdog_cycles = limit;
     if ($test$plusargs("nogate")) gate_clocks = 0;
     if ($test$plusargs("trace")) trace = 1;

@@ -24,6 +24,9 @@ TB_torus      := dv/tb/torus/tb_torus.sv
 TB_mc_alloc   := dv/tb/unit/tb_mc_alloc.sv
 TB_route_unit := dv/tb/unit/tb_route_unit.sv
 TB_mgmt       := dv/tb/mgmt/tb_mgmt.sv
+
+# The torus bench verilates the router once and shares it between the tiles
+EXTRA_torus   := --hierarchical dv/tb/torus/fa_tb_torus.vlt
 COMMON_TB     := $(sort $(wildcard dv/tb/common/*pkg.sv)) $(filter-out %pkg.sv,$(sort $(wildcard dv/tb/common/*.sv)))
 
 .PHONY: all ci lint elab test model synth clean results-reset summary benches
@@ -66,7 +69,7 @@ $(BUILD)/$(1)/tb: $$(TB_$(1)) $$(COMMON_TB) $$(MODELS) $$(REF_SV) $$(REF_C) $$(s
 	@mkdir -p $(BUILD)/$(1)
 	@$(VERILATOR) $(VFLAGS) -Idv/tb/$(2) -Idv/tb/common -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
 	  $$(filter-out $$(TB_$(1)),$$(wildcard dv/tb/$(2)/*.sv)) $$(TB_$(1)) $(abspath $(REF_C)) \
-	  --top-module tb_$(1) --Mdir $(BUILD)/$(1)/obj -o ../tb > $(BUILD)/$(1)/build.log 2>&1 \
+	  $$(EXTRA_$(1)) --top-module tb_$(1) --Mdir $(BUILD)/$(1)/obj -o ../tb > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
 endef
 

@@ -44,7 +44,7 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
      - Data corruption
      - A 2-bit read tag in the read and in four response type codes. A
        timed-out tag stays held until its late response or an abort.
-     - Not built yet (remote access tests)
+     - ``mgmt.late_response``
    * - R4
      - With one initial credit, a two-credit bubble rule never lets a VC2 flit
        enter a ring.
@@ -52,7 +52,8 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
      - Critical bubble on VC2: one marked free slot per ring, seeded at the
        dateline output, taken only by flits continuing straight, moved
        upstream with the bubble bit.
-     - Not built yet (VC2 load tests)
+     - ``mgmt.vc2_one_credit``, which still fails (see S1 and the known
+       issues in the README)
    * - R5
      - A router is reset while a neighbour holds its flits. The neighbour
        re-enables its port with full credits while slots are still occupied
@@ -60,14 +61,15 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
      - Data loss
      - Disabling a port clears waiting branches (counted), discards held flits
        without credit return, drops arrivals and ignores credits.
-     - Not built yet (rejoin test)
+     - ``mgmt.reset_mid_traffic``, ``mgmt.rejoin``,
+       ``router.reset_mid_traffic``
    * - R6
      - A router reset in a running fabric comes back expecting parity 0 while
        the fabric is in a parity-1 step, and no release fires again.
      - Deadlock
      - A flush parity register, writable only while every port is disabled and
        the router is empty, and a rejoin procedure in the specification.
-     - Not built yet (rejoin test)
+     - ``mgmt.rejoin``
    * - R7
      - Merging management VC2 into the local input through a valid/accept
        register adds a stage, so local to any output takes 4 cycles.
@@ -95,7 +97,7 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
        bubble can never send a VC2 flit into that ring while the ring is idle.
      - Deadlock
      - Open, see the known issues in the README.
-     - Not built yet
+     - ``mgmt.bubble_idle_ring``, which fails
    * - S2
      - The plan's local hold (hold a core flit of parity p while the local
        flag of p is set) does not stop a core from starting step t+2 while a
@@ -111,14 +113,14 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
      - Deadlock
      - The rejoin procedure drains VC2 and disables every port of the affected
        rings, so the dateline outputs seed exactly one bubble per ring again.
-     - Not built yet (rejoin test)
+     - ``mgmt.rejoin`` (with 2 initial credits, because of S1)
    * - S4
      - A remote write to the table window rewrites all four entries of a word,
        so a concurrent update of a neighbouring entry is lost.
      - Data corruption
      - In remote writes to the table window, bit 7 of each byte enables that
        entry.
-     - Not built yet (remote table write test)
+     - ``mgmt.remote_table_dateline``
    * - S5
      - One grant pointer per output shared by all VCs lets two inputs on
        one VC starve a third when that VC's credits arrive every second cycle.

@@ -16,7 +16,7 @@ REF_C      := dv/ref/fa_ref.c
 RESULTS    := $(BUILD)/results.txt
 
 VFLAGS     := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-              -O2 --x-assign unique --x-initial unique -CFLAGS -O2
+              -O2 --x-assign unique --x-initial unique -CFLAGS -O1
 
 # Testbenches: name, top module, sources
 TB_router     := dv/tb/router/tb_router.sv

@@ -45,6 +45,7 @@ module tb_torus;
   longint link_spike_last[MaxTiles][4];
   int link_tokens[MaxTiles][4][2];
   int link_outstanding[MaxTiles][4][3];
+  bit link_exhausted[MaxTiles][4];
   longint link_watch_cycle[MaxTiles][4];
   logic [31:0] watch_id = '1;
 
@@ -362,6 +363,7 @@ module tb_torus;
         link_spike_last[tile][port] = -1;
         link_watch_cycle[tile][port] = -1;
         link_quiet[tile][port] = 1;
+        link_exhausted[tile][port] = 0;
         return;
       end
       if (link_flit_delay[tile][port] > 63 || link_credit_delay[tile][port] > 63)
@@ -389,6 +391,8 @@ module tb_torus;
                  "VC%0d flit sent with no credit left (%0d of %0d in the loop)", vc,
                  link_outstanding[tile][port][vc], link_credits[tile][port]));
           link_outstanding[tile][port][vc]++;
+          if (link_outstanding[tile][port][vc] == link_credits[tile][port])
+            link_exhausted[tile][port] = 1;
           if (vc < 2 && kind == TypeToken) begin
             if (fparity(flit) != link_tokens[tile][port][vc] % 2)
               fail(link_name(tile, port), $sformatf("token %0d on VC%0d has parity %0d",
@@ -703,6 +707,8 @@ module tb_torus;
     // End of a run: quiet links, nothing left to deliver, registers as predicted
     task finish_run(int steps);
       int waited = 0;
+      int links = 0;
+      int exhausted = 0;
       bit quiet;
       do begin
         @(posedge clk);
@@ -759,8 +765,15 @@ module tb_torus;
           fail(tile_name(t), $sformatf("FLUSH_FLAGS reads 0x%08h after the last retire",
                                        apb_replies[t][NumErrClasses+2].data));
       end
+      foreach (tiles[i])
+        for (int p = 0; p < NumTorus; p++) begin
+          links += int'(link_enabled[tiles[i]][p]);
+          exhausted += int'(link_exhausted[tiles[i]][p]);
+        end
       $display("run %0dx%0d: %0d steps, %0d spikes injected, %0d deliveries, cycle %0d", width,
                height, steps, injections, deliveries, cycle);
+      $display("run %0dx%0d: %0d of %0d links ran out of credits at least once", width, height,
+               exhausted, links);
     endtask
 
     task wait_releases(int tile, int count, longint limit, string what);
@@ -777,7 +790,7 @@ module tb_torus;
       prepare_run(run_width, run_height);
       random_links(0, delay_max, 8, 8);
       mixed_trees(0, trees, random_percent);
-      foreach (tiles[i]) knob_ready[tiles[i]] = chance(30) ? 100 : pick(20, 100);
+      foreach (tiles[i]) knob_ready[tiles[i]] = chance(30) ? 100 : pick(10, 100);
       random_spikes(0, steps, max_spikes, 10);
       bring_up();
       run_steps_all(0, steps);
@@ -786,7 +799,7 @@ module tb_torus;
     endtask
 
     task test_torus4x4_random();
-      random_run(4, 4, 24, 32, 50, 6, 4);
+      random_run(4, 4, 24, 32, 50, 10, 4);
     endtask
 
     task test_rings();

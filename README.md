@@ -85,7 +85,7 @@ by the make target named beside it, on the RTL of this release.
 | Hop latency, idle router, every input to every output, every multicast branch | 3 cycles | 3 cycles for every pair, local to local included | `make test` (`router.latency`) |
 | Output busy under saturation, weighted single-destination traffic | at least 70% on every output | east 85.1%, west 83.7%, north 84.4%, south 84.6%, local 87.1% (seed 1) | `make test` (`router.saturation`) |
 | Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | 46 cycles against a bound of 50 (longest path 14 links) | `make test` (`torus.release_latency`) |
-| Clock, ASAP7 slow corner, after synthesis | 400 MHz (2.5 ns) | worst setup slack 268 ps, no negative slack, about 85,000 cells | `make synth` |
+| Clock, ASAP7 slow corner, after synthesis | 400 MHz (2.5 ns) | worst setup slack 268 ps, no negative slack, 94,329 cells | `make synth` |
 
 The synthesis figure has ideal clocks and no wire load. Layout has not been
 run. The flush protocol models pass under `make model` (two models, and two

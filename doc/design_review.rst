@@ -136,7 +136,7 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
      - Data corruption, deadlock
      - A router emits tokens of its current parity only, and the parity flips
        at retire.
-     - ``make model`` (``flush_msgs_old_rule.m`` must fail with a stale
+     - ``make model`` (its older-rule variant must fail with a stale
        flag), ``torus.stuck_output``
    * - S7
      - With ports enabled so that some tile cannot reach another (a 2x2
@@ -145,5 +145,5 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
      - Data corruption
      - The specification requires every tile to reach every other over the
        enabled ports. No hardware change.
-     - ``make model`` (``flush_msgs_bent.m`` must fail the two-step
+     - ``make model`` (its variant without one tile must fail the two-step
        invariant)

@@ -25,8 +25,9 @@ TB_mc_alloc   := dv/tb/unit/tb_mc_alloc.sv
 TB_route_unit := dv/tb/unit/tb_route_unit.sv
 TB_mgmt       := dv/tb/mgmt/tb_mgmt.sv
 
-# The torus bench verilates the router once and shares it between the tiles
+# The multi-router benches verilate the router once and share it between tiles
 EXTRA_torus   := --hierarchical dv/tb/torus/fa_tb_torus.vlt
+EXTRA_mgmt    := --hierarchical dv/tb/mgmt/fa_tb_mgmt.vlt
 COMMON_TB     := $(sort $(wildcard dv/tb/common/*pkg.sv)) $(filter-out %pkg.sv,$(sort $(wildcard dv/tb/common/*.sv)))
 
 .PHONY: all ci lint elab test model synth clean results-reset summary benches

@@ -110,5 +110,10 @@ in the suite and fail. `make ci` lists them and does not count them.
 - Formal proofs, coverage and `make pnr` are not built yet. There is no
   reduced three-port configuration yet. Only the table storage takes size
   parameters.
-- The CI run takes longer than ten minutes, mostly to build the Verilator
-  testbenches (about 85,000 cells of RTL with bound checkers).
+- `.ci/run` took 12.5 minutes on this machine, over the ten-minute aim,
+  mostly to build the Verilator testbenches.
+- The mutation table's first run against the tests named in its rows killed 14
+  of 30 faults, one row did not build and was removed, and 15 survived. Most
+  survivors sit in the management unit and were run against a test that does
+  not exercise it. Each survivor still needs a test that kills it or an
+  equivalence proof, and the mutants do not run in CI yet.

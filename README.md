@@ -113,7 +113,8 @@ in the suite and fail. `make ci` lists them and does not count them.
 - `.ci/run` took 12.5 minutes on this machine, over the ten-minute aim,
   mostly to build the Verilator testbenches.
 - The mutation table's first run against the tests named in its rows killed 14
-  of 30 faults, one row did not build and was removed, and 15 survived. Most
+  of 30 faults and 15 survived. One row did not build and was removed, and a
+  later draw added one row that has not run yet. Most
   survivors sit in the management unit and were run against a test that does
   not exercise it. Each survivor still needs a test that kills it or an
   equivalence proof, and the mutants do not run in CI yet.

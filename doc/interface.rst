@@ -172,7 +172,8 @@ The response is sent to (``req_x``, ``req_y``) with the read's address.
 Torus links
 -----------
 
-A link is credit-based and never stalls a flit that has been sent. The sender
+A link is credit-based and never stalls a flit that has been sent. It delivers
+flits in the order they were sent, whatever its length. The sender
 holds one credit counter per VC. A flit may be sent on VC v only while that
 counter is above zero, and sending decrements it. The receiver returns one
 credit on ``*_in_credit[v]`` for every flit of VC v that it took into a slot,
@@ -602,20 +603,61 @@ then writes ``REMOTE_CMD``. One remote access is in flight per tile.
   A read answered with ``error`` returns data 0.
 * Starting a command clears ``done``, ``error`` and ``timeout``.
 
-The responder of every tile queues up to 4 requests and executes them in order
-on the same register block as APB. A remote write that APB would answer with
-``pslverr`` has no effect and is counted (``REMOTE_REJECT``). A read sends a
+The responder of every tile queues up to 4 requests and executes them in the
+order they arrive, on the same register block as APB. A remote write that APB
+would answer with ``pslverr`` has no effect and is counted (``REMOTE_REJECT``). A read sends a
 response with the data and with ``error`` set where APB would answer
 ``pslverr``. APB and the responder take turns on the register block, one access per
 cycle. When both are ready in the same cycle, APB goes first and the
 responder's access follows in a later cycle, so both take effect in that
 order.
 
+Requests from one tile to one destination are executed in the order their
+commands were started. They all take the same path, because a management flit
+is routed by its destination alone, they leave every input in arrival order,
+and the responder executes them in arrival order. When a read from tile S to
+tile D completes with its response (with or without ``error``), every write
+that S started toward D before that read has therefore been executed, and the
+read sees its effect. A read to the same register returns the last value that S wrote
+there, unless APB or another tile wrote it in between. There is no order
+between the requests of different tiles, or between the requests of one tile
+to different destinations.
+
 Responses are consumed in the cycle they reach the local output, so a response
-never waits behind requests. Requests need a free entry in the queue. Software
-must keep at most 4 requests outstanding toward any one tile. Posted writes
-count as outstanding until they have been executed. This rule keeps requests
-and responses on VC2 free of deadlock.
+never waits behind requests. Requests need a free entry in the queue, and a
+request that finds the queue full waits in its input slot and holds VC2 there.
+Software must keep at most 4 requests outstanding toward any one tile, counted
+over all tiles that send to it. This rule keeps requests and responses on VC2
+free of deadlock. If it is broken, two tiles that post writes to each other
+faster than their queues drain can fill both rings with writes while each
+responder holds a read whose response cannot enter, and VC2 stops.
+
+A posted write gives its sender no sign of when it has been executed, so we
+use a later read to the same tile as a fence. Software counts requests as
+follows:
+
+* A read is outstanding from its start command until it completes.
+* A write is outstanding from its start command until a later read from the
+  same tile to the same destination completes.
+* A read that timed out stays outstanding until its held tag is freed by its
+  late response (its bit in ``REMOTE_STATUS`` clears without an abort), or a
+  later read from the same tile to the same destination completes. After an
+  abort, only the later read ends it.
+* A refused command sends no flit and is not counted.
+
+With several requesting tiles (masters), software gives every master a fixed
+budget of outstanding requests toward every tile, and the budgets toward one
+tile add up to at most 4. Every master then keeps its own count within its own
+budget without talking to the others. The fencing read counts as well, so a
+master needs a budget of at least 2 toward a tile that it writes to. Budget can
+be handed from one master to another by software, as long as the master that
+gives it up no longer counts it.
+
+For example, masters A, B and C share tile (0,0) with budgets 2, 1 and 1. A
+posts a table write and then reads the same word, which completes the write's
+count and returns A's full budget. B and C read registers of (0,0) one at a
+time in the meantime. If A needs two writes before its read, B first stops
+sending to (0,0) and hands its budget to A.
 
 Errors
 ------

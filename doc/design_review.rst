@@ -147,3 +147,18 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
        enabled ports. No hardware change.
      - ``make model`` (its variant without one tile must fail the two-step
        invariant)
+   * - S8
+     - Remote writes are posted and give their sender no sign of when they
+       were executed, so software cannot keep the limit of 4 outstanding
+       requests per tile. Tiles A and B each post more writes to the other
+       than a responder queue holds while each also serves a read from a
+       third tile. Both queues then hold a read whose response cannot enter
+       a ring full of the other's writes, and VC2 stops.
+     - Deadlock
+     - The specification states the order of requests from one tile to one
+       destination, so a completed read fences the same master's earlier
+       writes, and gives the counting rule with a budget per master toward
+       every tile. No hardware change.
+     - ``mgmt.multi_master_8credit``, ``mgmt.multi_master_1credit`` and
+       ``mgmt.write_read_order``, which keep the rule. The deadlock of a
+       broken rule is not run.

@@ -605,8 +605,8 @@ then writes ``REMOTE_CMD``. One remote access is in flight per tile.
 
 The responder of every tile queues up to 4 requests and executes them in the
 order they arrive, on the same register block as APB. A remote write that APB
-would answer with ``pslverr`` has no effect and is counted (``REMOTE_REJECT``). A read sends a
-response with the data and with ``error`` set where APB would answer
+would answer with ``pslverr`` has no effect and is counted (``REMOTE_REJECT``).
+A read sends a response with the data and with ``error`` set where APB would answer
 ``pslverr``. APB and the responder take turns on the register block, one access per
 cycle. When both are ready in the same cycle, APB goes first and the
 responder's access follows in a later cycle, so both take effect in that

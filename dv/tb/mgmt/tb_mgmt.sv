@@ -485,6 +485,9 @@ module tb_mgmt;
       "first_cycle_access": test_first_cycle_access();
       "bubble_idle_ring": test_bubble_idle_ring();
       "long_credit_loop": test_long_credit_loop();
+      "multi_master_1credit": test_multi_master_1credit();
+      "multi_master_8credit": test_multi_master_8credit();
+      "write_read_order": test_write_read_order();
       default: fail("tb_mgmt", $sformatf("unknown test %s", test_name));
     endcase
 

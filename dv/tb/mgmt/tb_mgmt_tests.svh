@@ -927,3 +927,342 @@
     reset_one(8, 2, 5, 1, 2, 2, 2, 4, 6, "rejoin 8x2");
     reset_one(3, 3, 2, 0, 2, 2, 0, 3, 4, "rejoin 3x3");
   endtask
+
+  //--------------------------------------------------------------------------
+  // Several masters toward one tile within the outstanding-request rule
+  //--------------------------------------------------------------------------
+
+  localparam int TargetQueue = 4;
+  localparam int RouteTree = 40;
+  localparam int RouteWord = RegTable + RouteTree / 4;
+
+  // Shared budget toward the target, handed out in request order so that a
+  // large transaction is not starved by small ones
+  int budget_free = TargetQueue;
+  int budget_ticket = 0;
+  int budget_turn = 0;
+  int budget_peak = 0;
+
+  // Expected target registers, with the bits that read back
+  logic [31:0] target_value[int];
+  logic [31:0] target_mask[int];
+  int master_words[int][$];
+  logic [4:0] route_mask[int];
+  int masters_busy = 0;
+
+  task automatic budget_take(int units, string who);
+    int ticket;
+    longint start = cycle;
+    ticket = budget_ticket;
+    budget_ticket++;
+    while ((budget_turn != ticket || budget_free < units) && cycle - start < 100000)
+      @(posedge clk);
+    if (budget_turn != ticket || budget_free < units)
+      fail(who, $sformatf("no budget of %0d toward the target within 100000 cycles", units));
+    budget_free -= units;
+    budget_turn++;
+    if (TargetQueue - budget_free > budget_peak) budget_peak = TargetQueue - budget_free;
+  endtask
+
+  function automatic void budget_give(int units);
+    budget_free += units;
+  endfunction
+
+  // Register state after a remote write: table bytes change only where bit 7 is set
+  function automatic logic [31:0] remote_effect(int word, logic [31:0] old, logic [31:0] wdata);
+    logic [31:0] merged = old;
+    if (word < RegTable) return wdata & target_mask[word];
+    for (int k = 0; k < 4; k++) if (wdata[8*k+7]) merged[8*k+:8] = {3'b000, wdata[8*k+:5]};
+    return merged;
+  endfunction
+
+  function automatic logic [31:0] table_data(int word);
+    logic [31:0] value = $urandom;
+    if (word >= RegTable && chance(75)) value |= 32'h8080_8080;
+    return value;
+  endfunction
+
+  // Known start values, written over the target's own APB
+  task automatic target_init(int target, int word, logic [31:0] mask);
+    logic [31:0] value = $urandom;
+    if (word >= RegTable) value &= 32'h1F1F_1F1F;
+    tile_write(target, word, value);
+    target_value[word] = value & mask;
+    target_mask[word] = mask;
+  endtask
+
+  task automatic check_remote_read(int t, int target, int word, logic [31:0] data,
+                                   logic [31:0] status, logic [31:0] expected, logic [31:0] mask,
+                                   string what);
+    if (status !== StatusDone)
+      fail(tile_name(t), $sformatf("%s: read of word 0x%03h of %s ends with status 0x%02h", what,
+                                   word, tile_name(target), status));
+    else if ((data & mask) !== (expected & mask))
+      fail(tile_name(t), $sformatf("%s: word 0x%03h of %s reads 0x%08h, expected 0x%08h (mask 0x%08h)",
+                                   what, word, tile_name(target), data, expected, mask));
+  endtask
+
+  task automatic master_write(int t, int target, int word, logic [31:0] value, string what);
+    logic [31:0] data;
+    logic [31:0] status;
+    remote_access(t, 0, tile_x[target], tile_y[target], word, value, data, status);
+    if (status !== StatusDone)
+      fail(tile_name(t), $sformatf("%s: write to word 0x%03h of %s ends with status 0x%02h", what,
+                                   word, tile_name(target), status));
+  endtask
+
+  task automatic master_read(int t, int target, int word, logic [31:0] expected,
+                             logic [31:0] mask, string what);
+    logic [31:0] data;
+    logic [31:0] status;
+    remote_access(t, 1, tile_x[target], tile_y[target], word, '0, data, status);
+    check_remote_read(t, target, word, data, status, expected, mask, what);
+  endtask
+
+  // One transaction of a master: a read alone, or up to three writes and the
+  // read that fences them, with the budget held from the first command to the
+  // read's completion
+  task automatic master_transaction(int m, int t, int target, bit route_write, string what);
+    int words[$] = master_words[m];
+    int kind = route_write ? 3 : pick(0, 9);
+    if (kind < 3) begin
+      int word = words[pick(0, words.size() - 1)];
+      budget_take(1, tile_name(t));
+      master_read(t, target, word, target_value[word], target_mask[word], what);
+      budget_give(1);
+    end else if (kind == 3 && route_write) begin
+      logic [31:0] value = $urandom & 32'h7F7F_7F7F;
+      logic [4:0] mask = 5'(pick(1, 31));
+      value[8*m+:8] = {3'b100, mask};
+      budget_take(2, tile_name(t));
+      master_write(t, target, RouteWord, value, what);
+      master_read(t, target, RouteWord, 32'(mask) << (8 * m), 32'hFF << (8 * m), what);
+      budget_give(2);
+      route_mask[m] = mask;
+    end else if (kind == 3) begin
+      budget_take(2, tile_name(t));
+      master_write(t, target, RegId, $urandom, what);
+      extra_errors[target][ErrRemoteReject]++;
+      master_read(t, target, RegId, IdValue, '1, what);
+      budget_give(2);
+    end else begin
+      int writes = pick(1, TargetQueue - 1);
+      int word = words[pick(0, words.size() - 1)];
+      bit same = chance(50);
+      budget_take(writes + 1, tile_name(t));
+      for (int i = 0; i < writes; i++) begin
+        logic [31:0] value;
+        if (!same) word = words[pick(0, words.size() - 1)];
+        value = table_data(word);
+        master_write(t, target, word, value, what);
+        target_value[word] = remote_effect(word, target_value[word], value);
+      end
+      master_read(t, target, word, target_value[word], target_mask[word], what);
+      budget_give(writes + 1);
+    end
+  endtask
+
+  // Steps with random spikes on every tile until the masters are done; in
+  // odd rounds the target also sends spikes on the trees the masters rewrite
+  int busy_step = 0;
+
+  task automatic steps_while_busy(int target, int route_trees, bit route_spikes);
+    do begin
+      random_spikes(busy_step, 1, 5);
+      if (route_spikes)
+        for (int m = 0; m < route_trees; m++) add_spikes(target, busy_step, RouteTree + m, 2);
+      run_steps_all(busy_step, 1);
+      busy_step++;
+    end while (masters_busy != 0);
+  endtask
+
+  task automatic multi_master(int credits, string what);
+    int target;
+    int masters[$];
+    int rounds = 6;
+    longint start;
+    int control_words[4] = '{RegRemoteWdata, RegRemoteTimeout, RegRemoteDest, RegRemoteAddr};
+    logic [31:0] control_masks[4] = '{'1, 32'hFF_FFFF, 32'hFFFF, 32'hFFF};
+    if (!$test$plusargs("watchdog=")) watchdog_cycles = cycle + 1_500_000;
+    prepare_torus(4, 4);
+    set_all_credits(credits);
+    target = tile_of(0, 0);
+    masters = '{tile_of(3, 0), tile_of(2, 2), tile_of(0, 3), tile_of(1, 1)};
+
+    // Random trees, one more from every master, and the rewritten trees
+    // from the target to itself and its neighbours
+    legal_trees(24);
+    foreach (masters[m]) legal_tree(24 + m, masters[m]);
+    foreach (masters[m]) begin
+      route_mask[m] = 5'(1 << Local);
+      table_mask[target][RouteTree+m] = 5'(1 << Local);
+      for (int p = 0; p < NumTorus; p++)
+        table_mask[neighbour_of[target][p]][RouteTree+m] = 5'(1 << Local);
+    end
+    bring_up();
+
+    // Every master owns four table words and one control register of the target
+    target_value.delete();
+    target_mask.delete();
+    foreach (masters[m]) begin
+      master_words[m] = '{};
+      for (int k = 0; k < 4; k++) begin
+        target_init(target, RegTable + 32 + 4 * m + k, '1);
+        master_words[m].push_back(RegTable + 32 + 4 * m + k);
+      end
+      target_init(target, control_words[m], control_masks[m]);
+      master_words[m].push_back(control_words[m]);
+    end
+    target_value[RegId] = IdValue;
+    target_mask[RegId] = '1;
+    budget_free = TargetQueue;
+    budget_peak = 0;
+    busy_step = 0;
+
+    start = cycle;
+    for (int round = 0; round < rounds; round++) begin
+      masters_busy = masters.size();
+      fork
+        steps_while_busy(target, masters.size(), round % 2 == 1);
+        begin
+          foreach (masters[i]) begin
+            automatic int m = i;
+            fork
+              begin
+                int count = 10;
+                int route_at = round % 2 == 0 ? pick(0, count - 1) : -1;
+                for (int n = 0; n < count; n++)
+                  master_transaction(m, masters[m], target, n == route_at, what);
+                masters_busy--;
+              end
+            join_none
+          end
+          wait fork;
+        end
+      join
+
+      // Read back every register of every master, still within the rule
+      foreach (masters[i]) begin
+        automatic int m = i;
+        fork
+          foreach (master_words[m][k]) begin
+            int word = master_words[m][k];
+            budget_take(1, tile_name(masters[m]));
+            master_read(masters[m], target, word, target_value[word], target_mask[word],
+                        $sformatf("%s read-back after round %0d", what, round));
+            budget_give(1);
+          end
+        join_none
+      end
+      wait fork;
+      if (budget_free != TargetQueue)
+        fail(what, $sformatf("budget %0d after round %0d", budget_free, round));
+
+      // The rewritten entries route the next round's spikes
+      foreach (masters[m]) begin
+        table_mask[target][RouteTree+m] = route_mask[m];
+        fa_ref_set_entry(tile_x[target], tile_y[target], RouteTree + m, int'(route_mask[m]));
+      end
+      $display("%s: round %0d done at cycle %0d after step %0d", what, round, cycle, busy_step - 1);
+    end
+    tile_expect(target, RouteWord, {3'b000, route_mask[3], 3'b000, route_mask[2], 3'b000,
+                                    route_mask[1], 3'b000, route_mask[0]}, '1, what);
+    check_torus(busy_step, what);
+    $display("%s: %0d steps, %0d cycles, at most %0d requests outstanding toward %s", what, busy_step,
+             cycle - start, budget_peak, tile_name(target));
+  endtask
+
+  task automatic test_multi_master_1credit();
+    multi_master(1, "multi_master_1credit");
+  endtask
+
+  task automatic test_multi_master_8credit();
+    multi_master(8, "multi_master_8credit");
+  endtask
+
+  //--------------------------------------------------------------------------
+  // A read right behind the same master's writes sees the last write
+  //--------------------------------------------------------------------------
+
+  // Start a command with the destination and address already in place
+  task automatic remote_command(int t, bit read, output logic [31:0] status,
+                                output logic [31:0] rdata);
+    logic [31:0] unused;
+    logic err;
+    longint start;
+    tile_apb(t, 1, RegRemoteCmd, read ? 32'h2 : 32'h1, 4'hF, unused, err);
+    if (err) fail(tile_name(t), "pslverr on REMOTE_CMD");
+    start = cycle;
+    do tile_read(t, RegRemoteStatus, status);
+    while (status[0] && cycle - start < 50000);
+    if (status[0]) begin
+      fail(tile_name(t), $sformatf("remote %s still busy after 50000 cycles", read ? "read" : "write"));
+      dump_vc2();
+    end
+    rdata = '0;
+    if (read) tile_read(t, RegRemoteRdata, rdata);
+  endtask
+
+  // Writes back to back, then the read of the same word at once; the budget
+  // is the master's own share of the target's queue
+  task automatic order_run(int t, int target, int budget, int count, int words[$], string what);
+    for (int n = 0; n < count; n++) begin
+      int word = words[pick(0, words.size() - 1)];
+      int writes = pick(1, budget - 1);
+      logic [31:0] data;
+      logic [31:0] status;
+      tile_write(t, RegRemoteDest, 32'(tile_x[target]) | 32'(tile_y[target]) << 8);
+      tile_write(t, RegRemoteAddr, 32'(word));
+      for (int i = 0; i < writes; i++) begin
+        logic [31:0] value = table_data(word);
+        tile_write(t, RegRemoteWdata, value);
+        remote_command(t, 0, status, data);
+        if (status !== StatusDone)
+          fail(tile_name(t), $sformatf("%s: write %0d to word 0x%03h ends with status 0x%02h", what,
+                                       n, word, status));
+        target_value[word] = remote_effect(word, target_value[word], value);
+      end
+      remote_command(t, 1, status, data);
+      check_remote_read(t, target, word, data, status, target_value[word], target_mask[word],
+                        $sformatf("%s, read %0d after %0d writes", what, n, writes));
+    end
+  endtask
+
+  task automatic test_write_read_order();
+    int target;
+    int far;
+    int near;
+    int far_words[$];
+    int near_words[$];
+    if (!$test$plusargs("watchdog=")) watchdog_cycles = cycle + 1_000_000;
+    prepare_torus(4, 4);
+    target = tile_of(0, 0);
+    far = tile_of(2, 2);
+    near = tile_of(1, 0);
+    legal_trees(24);
+    bring_up();
+    target_value.delete();
+    target_mask.delete();
+    far_words = '{RegTable + 48, RegRemoteWdata};
+    near_words = '{RegTable + 49, RegRemoteTimeout};
+    target_init(target, RegTable + 48, '1);
+    target_init(target, RegTable + 49, '1);
+    target_init(target, RegRemoteWdata, '1);
+    target_init(target, RegRemoteTimeout, 32'hFF_FFFF);
+    busy_step = 0;
+    masters_busy = 1;
+    fork
+      steps_while_busy(target, 0, 0);
+      begin
+        // One master with the whole queue, then two with half each
+        order_run(far, target, TargetQueue, 150, far_words, "write_read_order alone");
+        fork
+          order_run(far, target, TargetQueue / 2, 150, far_words, "write_read_order far");
+          order_run(near, target, TargetQueue / 2, 150, near_words, "write_read_order near");
+        join
+        masters_busy = 0;
+      end
+    join
+    check_torus(busy_step, "write_read_order");
+    $display("write_read_order: %0d steps, done at cycle %0d", busy_step, cycle);
+  endtask

@@ -124,6 +124,9 @@
 #define FA_REMOTE_STATUS_HELD_SHIFT 4
 #define FA_REMOTE_STATUS_HELD_MASK  0x000000F0u
 
+/* Requests outstanding toward one tile, summed over every master that sends to it */
+#define FA_REMOTE_OUTSTANDING_MAX 4u
+
 /* ERR_COUNT */
 #define FA_ERR_COUNT_MASK       0x0000FFFFu
 

@@ -1196,7 +1196,10 @@
     do tile_read(t, RegRemoteStatus, status);
     while (status[0] && cycle - start < 50000);
     if (status[0]) begin
-      fail(tile_name(t), $sformatf("remote %s still busy after 50000 cycles", read ? "read" : "write"));
+      string kind;
+      if (read) kind = "read";
+      else kind = "write";
+      fail(tile_name(t), $sformatf("remote %s still busy after 50000 cycles", kind));
       dump_vc2();
     end
     rdata = '0;

@@ -998,8 +998,9 @@
       fail(tile_name(t), $sformatf("%s: read of word 0x%03h of %s ends with status 0x%02h", what,
                                    word, tile_name(target), status));
     else if ((data & mask) !== (expected & mask))
-      fail(tile_name(t), $sformatf("%s: word 0x%03h of %s reads 0x%08h, expected 0x%08h (mask 0x%08h)",
-                                   what, word, tile_name(target), data, expected, mask));
+      fail(tile_name(t), $sformatf(
+           "%s: word 0x%03h of %s reads 0x%08h, expected 0x%08h (mask 0x%08h)", what, word,
+           tile_name(target), data, expected, mask));
   endtask
 
   task automatic master_write(int t, int target, int word, logic [31:0] value, string what);
@@ -1048,6 +1049,7 @@
     end else begin
       int writes = pick(1, TargetQueue - 1);
       int word = words[pick(0, words.size() - 1)];
+      int written[$];
       bit same = chance(50);
       budget_take(writes + 1, tile_name(t));
       for (int i = 0; i < writes; i++) begin
@@ -1056,14 +1058,22 @@
         value = table_data(word);
         master_write(t, target, word, value, what);
         target_value[word] = remote_effect(word, target_value[word], value);
+        written.push_back(word);
       end
       master_read(t, target, word, target_value[word], target_mask[word], what);
+
+      // The fence has returned the budget, so the other words can be read one at a time
+      written = written.unique();
+      foreach (written[i])
+        if (written[i] != word)
+          master_read(t, target, written[i], target_value[written[i]], target_mask[written[i]],
+                      what);
       budget_give(writes + 1);
     end
   endtask
 
-  // Steps with random spikes on every tile until the masters are done; in
-  // odd rounds the target also sends spikes on the trees the masters rewrite
+  // Steps with random spikes on every tile until the masters are done. In odd
+  // rounds the target also sends spikes on the trees that the masters rewrite.
   int busy_step = 0;
 
   task automatic steps_while_busy(int target, int route_trees, bit route_spikes);
@@ -1163,13 +1173,14 @@
         table_mask[target][RouteTree+m] = route_mask[m];
         fa_ref_set_entry(tile_x[target], tile_y[target], RouteTree + m, int'(route_mask[m]));
       end
-      $display("%s: round %0d done at cycle %0d after step %0d", what, round, cycle, busy_step - 1);
+      $display("%s: round %0d done at cycle %0d after step %0d", what, round, cycle,
+               busy_step - 1);
     end
     tile_expect(target, RouteWord, {3'b000, route_mask[3], 3'b000, route_mask[2], 3'b000,
                                     route_mask[1], 3'b000, route_mask[0]}, '1, what);
     check_torus(busy_step, what);
-    $display("%s: %0d steps, %0d cycles, at most %0d requests outstanding toward %s", what, busy_step,
-             cycle - start, budget_peak, tile_name(target));
+    $display("%s: %0d steps, %0d cycles, at most %0d requests outstanding toward %s", what,
+             busy_step, cycle - start, budget_peak, tile_name(target));
   endtask
 
   task automatic test_multi_master_1credit();
@@ -1206,8 +1217,8 @@
     if (read) tile_read(t, RegRemoteRdata, rdata);
   endtask
 
-  // Writes back to back, then the read of the same word at once; the budget
-  // is the master's own share of the target's queue
+  // Writes back to back and right after them the read of the same word, within
+  // the master's own share of the target's queue
   task automatic order_run(int t, int target, int budget, int count, int words[$], string what);
     for (int n = 0; n < count; n++) begin
       int word = words[pick(0, words.size() - 1)];

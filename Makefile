@@ -132,6 +132,37 @@ pnr:
 pnr-check:
 	@syn/pnr/check_pnr.sh $(BUILD)/pnr $(or $(UNIT),$(PNR_UNITS))
 
+# Netlist checks on the make synth netlist (outside CI): one router test with the
+# cell models, and the control outputs from X in Icarus
+GATE_NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
+ASAP7_CELLS   = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_TEST    ?= unicast_multicast
+.PHONY: gatesim gatesim-router gatesim-reset gate-netlist
+gatesim:
+	@$(MAKE) --no-print-directory -k gatesim-router gatesim-reset
+
+gate-netlist:
+	@test -f $(GATE_NETLIST) || { echo "FAIL gatesim: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(BUILD)/gate
+
+gatesim-router: gate-netlist
+	@$(VERILATOR) $(VFLAGS) -Wno-SPECIFYIGN -Idv/tb/router -Idv/tb/common $(ASAP7_CELLS) $(GATE_NETLIST) \
+	  $(MODELS) $(REF_SV) $(COMMON_TB) $(TB_router) $(abspath $(REF_C)) --top-module tb_router \
+	  --Mdir $(BUILD)/gate/obj -o ../tb_router > $(BUILD)/gate/build_router.log 2>&1 \
+	  || { tail -40 $(BUILD)/gate/build_router.log; echo "FAIL gatesim-router: build"; exit 1; }
+	@$(BUILD)/gate/tb_router +test=$(GATE_TEST) +seed=1 > $(BUILD)/gate/router.log 2>&1; \
+	 if grep -q "^TEST PASSED: $(GATE_TEST)" $(BUILD)/gate/router.log && ! grep -q "^TEST FAILED" $(BUILD)/gate/router.log; \
+	 then echo "PASS gatesim-router.$(GATE_TEST)"; else tail -20 $(BUILD)/gate/router.log; echo "FAIL gatesim-router.$(GATE_TEST)"; exit 1; fi
+
+gatesim-reset: gate-netlist
+	@iverilog -g2012 -o $(BUILD)/gate/tb_gate_reset $(ASAP7_CELLS) $(GATE_NETLIST) \
+	  dv/models/fakeram7_2048x39.sv dv/tb/gate/tb_gate_reset.sv > $(BUILD)/gate/build_reset.log 2>&1 \
+	  || { tail -40 $(BUILD)/gate/build_reset.log; echo "FAIL gatesim-reset: build"; exit 1; }
+	@vvp -n $(BUILD)/gate/tb_gate_reset > $(BUILD)/gate/reset.log 2>&1; \
+	 if grep -q "^TEST PASSED: gate_reset" $(BUILD)/gate/reset.log && ! grep -q "^TEST FAILED" $(BUILD)/gate/reset.log; \
+	 then echo "PASS gatesim-reset"; else tail -25 $(BUILD)/gate/reset.log; echo "FAIL gatesim-reset"; exit 1; fi
+
 # Mutation table rows, each applied to a copy of the tree (outside CI)
 .PHONY: mutants
 mutants:

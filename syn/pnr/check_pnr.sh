@@ -46,7 +46,10 @@ for unit in "$@"; do
   if ((${#problems[@]} == 0)); then
     result=PASS
   else
-    result="FAIL ($(printf "%s; " "${problems[@]}"))"
+    result="FAIL: ${problems[0]}"
+    for problem in "${problems[@]:1}"; do
+      result+=", $problem"
+    done
     status=1
   fi
   printf "%-15s %6s %9s %9s %8s %8s %4s %8s  %s\n" \

@@ -13,10 +13,17 @@ foreach inst [$block getInsts] {
 }
 puts $report "cells $cells"
 
-# Slack per corner
+# Slack per corner. A corner without a timed path reports none, which the
+# check counts as a failure.
+proc slack_text {slack} {
+  if {abs($slack) > 1e20} {
+    return none
+  }
+  return [format %.1f $slack]
+}
 foreach corner $::env(CORNERS) {
-  puts $report [format "setup_ws %s %.1f" $corner [worst_slack -max -corner $corner]]
-  puts $report [format "hold_ws %s %.1f" $corner [worst_slack -min -corner $corner]]
+  puts $report "setup_ws $corner [slack_text [worst_slack -max -corner $corner]]"
+  puts $report "hold_ws $corner [slack_text [worst_slack -min -corner $corner]]"
 }
 
 # Signal nets with more than one pin and no routed wire

@@ -3,17 +3,17 @@
 module fa_crossbar_flat
   import fa_pkg::*;
 (
-    input  logic [NumPorts-1:0]                     xbar_valid,
-    input  logic [NumPorts-1:0][PortWidth-1:0]      xbar_src,
-    input  logic [NumTorus-1:0][  VcWidth-1:0]      xbar_vc,
-    input  logic [NumPorts-1:0][FlitWidth-1:0]      slot_sel_flit,
-    output logic [NumTorus-1:0]                     out_send_valid,
-    output logic [NumTorus-1:0][  VcWidth-1:0]      out_send_vc,
-    output logic [NumTorus-1:0][FlitWidth-1:0]      out_send_flit,
-    output logic                                    ej_push_valid,
-    output logic [FlitWidth-1:0]                    ej_push_flit,
-    output logic                                    mq_push_valid,
-    output logic [FlitWidth-1:0]                    mq_push_flit
+    input  logic [ NumPorts-1:0]                xbar_valid,
+    input  logic [ NumPorts-1:0][PortWidth-1:0] xbar_src,
+    input  logic [ NumTorus-1:0][  VcWidth-1:0] xbar_vc,
+    input  logic [ NumPorts-1:0][FlitWidth-1:0] slot_sel_flit,
+    output logic [ NumTorus-1:0]                out_send_valid,
+    output logic [ NumTorus-1:0][  VcWidth-1:0] out_send_vc,
+    output logic [ NumTorus-1:0][FlitWidth-1:0] out_send_flit,
+    output logic                                ej_push_valid,
+    output logic [FlitWidth-1:0]                ej_push_flit,
+    output logic                                mq_push_valid,
+    output logic [FlitWidth-1:0]                mq_push_flit
 );
 
   fa_xbar_if xbar ();

@@ -3,26 +3,26 @@
 module fa_flush_unit_flat
   import fa_pkg::*;
 (
-    input  logic                                                   clk,
-    input  logic                                                   rst_n,
-    input  cfg_t                                                   cfg,
-    input  logic     [NumPorts-1:0]                                flush_tok_valid,
-    input  logic     [NumPorts-1:0]                                flush_tok_vc1,
-    input  logic     [NumPorts-1:0]                                flush_tok_parity,
-    input  logic     [NumPorts-1:0][             1:0][NumPorts-1:0][1:0] flush_pend_spike,
-    input  logic     [NumPorts-1:0]                                flush_empty,
-    input  logic     [NumTorus-1:0][      NumVcs-1:0]              out_cred_avail,
-    input  logic                                                   ej_room,
-    output logic     [NumPorts-1:0]                                tok_valid,
-    output logic     [NumTorus-1:0]                                tok_vc1,
-    output logic                                                   tok_parity,
-    input  logic                                                   csr_wr_valid,
-    input  logic                                                   csr_wr_parity,
-    output logic                                                   csr_cur_parity,
-    output logic     [         1:0][NumFlushChans-1:0]             csr_flags,
-    output logic     [NumFlushChans-1:0]                           csr_sent,
-    output logic                                                   csr_router_empty,
-    output err_inc_t                                               err
+    input  logic                                                               clk,
+    input  logic                                                               rst_n,
+    input  cfg_t                                                               cfg,
+    input  logic     [     NumPorts-1:0]                                       flush_tok_valid,
+    input  logic     [     NumPorts-1:0]                                       flush_tok_vc1,
+    input  logic     [     NumPorts-1:0]                                       flush_tok_parity,
+    input  logic     [     NumPorts-1:0][              1:0][NumPorts-1:0][1:0] flush_pend_spike,
+    input  logic     [     NumPorts-1:0]                                       flush_empty,
+    input  logic     [     NumTorus-1:0][       NumVcs-1:0]                    out_cred_avail,
+    input  logic                                                               ej_room,
+    output logic     [     NumPorts-1:0]                                       tok_valid,
+    output logic     [     NumTorus-1:0]                                       tok_vc1,
+    output logic                                                               tok_parity,
+    input  logic                                                               csr_wr_valid,
+    input  logic                                                               csr_wr_parity,
+    output logic                                                               csr_cur_parity,
+    output logic     [              1:0][NumFlushChans-1:0]                    csr_flags,
+    output logic     [NumFlushChans-1:0]                                       csr_sent,
+    output logic                                                               csr_router_empty,
+    output err_inc_t                                                           err
 );
 
   fa_flush_src_if flush_src[NumPorts] ();

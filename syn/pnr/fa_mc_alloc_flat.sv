@@ -3,23 +3,23 @@
 module fa_mc_alloc_flat
   import fa_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic [NumPorts-1:0][NumSlots-1:0][NumPorts-1:0] slot_pend,
-    input  logic [NumPorts-1:0][NumSlots-1:0][NumTorus-1:0] slot_vc1,
-    input  logic [NumPorts-1:0]                         slot_vc2_resp,
-    output logic [NumPorts-1:0]                         slot_sel_valid,
-    output logic [NumPorts-1:0][SlotWidth-1:0]          slot_sel_slot,
-    output logic [NumPorts-1:0][NumPorts-1:0]           slot_depart,
-    output logic [NumPorts-1:0]                         slot_bubble,
-    input  logic [NumTorus-1:0][NumVcs-1:0]             out_cred_avail,
-    input  logic [NumTorus-1:0]                         out_cred_nonmark,
-    input  logic                                        ej_room,
-    input  logic                                        mq_room,
-    input  logic [NumPorts-1:0]                         tok_valid,
-    output logic [NumPorts-1:0]                         xbar_valid,
-    output logic [NumPorts-1:0][PortWidth-1:0]          xbar_src,
-    output logic [NumTorus-1:0][VcWidth-1:0]            xbar_vc
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic [NumPorts-1:0][ NumSlots-1:0][NumPorts-1:0] slot_pend,
+    input  logic [NumPorts-1:0][ NumSlots-1:0][NumTorus-1:0] slot_vc1,
+    input  logic [NumPorts-1:0]                              slot_vc2_resp,
+    output logic [NumPorts-1:0]                              slot_sel_valid,
+    output logic [NumPorts-1:0][SlotWidth-1:0]               slot_sel_slot,
+    output logic [NumPorts-1:0][ NumPorts-1:0]               slot_depart,
+    output logic [NumPorts-1:0]                              slot_bubble,
+    input  logic [NumTorus-1:0][   NumVcs-1:0]               out_cred_avail,
+    input  logic [NumTorus-1:0]                              out_cred_nonmark,
+    input  logic                                             ej_room,
+    input  logic                                             mq_room,
+    input  logic [NumPorts-1:0]                              tok_valid,
+    output logic [NumPorts-1:0]                              xbar_valid,
+    output logic [NumPorts-1:0][PortWidth-1:0]               xbar_src,
+    output logic [NumTorus-1:0][  VcWidth-1:0]               xbar_vc
 );
 
   fa_slot_if slot[NumPorts] ();
@@ -30,9 +30,9 @@ module fa_mc_alloc_flat
   fa_xbar_if xbar ();
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_slot
-    assign slot[port].pend     = slot_pend[port];
-    assign slot[port].vc1      = slot_vc1[port];
-    assign slot[port].vc2_resp = slot_vc2_resp[port];
+    assign slot[port].pend      = slot_pend[port];
+    assign slot[port].vc1       = slot_vc1[port];
+    assign slot[port].vc2_resp  = slot_vc2_resp[port];
     assign slot_sel_valid[port] = slot[port].sel_valid;
     assign slot_sel_slot[port]  = slot[port].sel_slot;
     assign slot_depart[port]    = slot[port].depart;

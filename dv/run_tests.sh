@@ -26,7 +26,11 @@ while read -r bench test seed flag; do
     if [[ "$bench" == ref ]]; then
       timeout "$timeout_s" "$build/ref/selftest" > "$log" 2>&1 && grep -q "^SELFTEST PASSED" "$log" && status=PASS
     else
-      timeout "$timeout_s" "$build/$bench/tb" +test="$test" +seed="$seed" > "$log" 2>&1
+      # Random initial state, seeded from the test's name so that a rerun repeats it
+      init_seed=$(( $(printf '%s' "$name" | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
+      echo "run: $bench/tb +test=$test +seed=$seed +verilator+rand+reset+2 +verilator+seed+$init_seed" > "$log"
+      timeout "$timeout_s" "$build/$bench/tb" +test="$test" +seed="$seed" \
+        +verilator+rand+reset+2 +verilator+seed+"$init_seed" >> "$log" 2>&1
       rc=$?
       if [[ $rc -eq 0 ]] && grep -q "^TEST PASSED: $test" "$log" && ! grep -q "^TEST FAILED" "$log"; then
         status=PASS

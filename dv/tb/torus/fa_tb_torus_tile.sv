@@ -53,8 +53,11 @@ module fa_tb_torus_tile (
 
   initial tb_torus.env.place_tile($sformatf("%m"), index, x, y);
 
-  // Idle tiles get no clock edges, which keeps small tori fast in the 8x8 build
-  assign tile_clk = tb_torus.gate_clocks ? clk & tb_torus.tile_active[index] : clk;
+  // Idle tiles get no clock edges, which keeps small tori fast in the 8x8 build.
+  // Every tile is clocked while reset is asserted, because the router's reset is
+  // synchronous and an idle tile would otherwise keep its power-up state.
+  assign tile_clk = (tb_torus.gate_clocks && tb_torus.rst_n) ? clk & tb_torus.tile_active[index]
+                                                              : clk;
   assign tile_rst_n = tb_torus.rst_n & tb_torus.tile_active[index];
 
   // Each input takes the link that the neighbour on that side sends on

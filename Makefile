@@ -18,6 +18,11 @@ RESULTS    := $(BUILD)/results.txt
 VFLAGS     := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
               -O2 --x-assign unique --x-initial unique -CFLAGS -O1
 
+# The testbenches carry line, branch and cover point coverage, so one run of
+# the test list gives both the test results and the coverage
+COVERAGE   ?= 1
+COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+
 # Testbenches: name, top module, sources
 TB_router     := dv/tb/router/tb_router.sv
 TB_torus      := dv/tb/torus/tb_torus.sv
@@ -30,7 +35,7 @@ EXTRA_torus   := --hierarchical dv/tb/torus/fa_tb_torus.vlt
 EXTRA_mgmt    := --hierarchical dv/tb/mgmt/fa_tb_mgmt.vlt
 COMMON_TB     := $(sort $(wildcard dv/tb/common/*pkg.sv)) $(filter-out %pkg.sv,$(sort $(wildcard dv/tb/common/*.sv)))
 
-.PHONY: all ci lint elab test model synth clean results-reset summary benches
+.PHONY: all ci lint elab test coverage model synth clean results-reset summary benches
 
 all: ci
 
@@ -38,7 +43,7 @@ all: ci
 ci: results-reset
 	-@$(MAKE) --no-print-directory lint
 	-@$(MAKE) --no-print-directory elab
-	-@$(MAKE) --no-print-directory test
+	-@$(MAKE) --no-print-directory coverage
 	@dv/summary.sh $(RESULTS)
 
 results-reset:
@@ -66,9 +71,9 @@ elab:
 
 # Testbench binaries
 define BENCH_RULE
-$(BUILD)/$(1)/tb: $$(TB_$(1)) $$(COMMON_TB) $$(MODELS) $$(REF_SV) $$(REF_C) $$(shell sed -n 's/^\(rtl\/.*\)/\1/p' $(RTL_F) $(CHK_F)) $$(wildcard dv/tb/$(2)/*.sv)
+$(BUILD)/$(1)/tb: $$(TB_$(1)) $$(COMMON_TB) $$(MODELS) $$(REF_SV) $$(REF_C) $$(shell sed -n 's/^\(rtl\/.*\)/\1/p' $(RTL_F) $(CHK_F)) $$(wildcard dv/tb/$(2)/*.sv) $$(wildcard dv/tb/$(2)/*.svh)
 	@mkdir -p $(BUILD)/$(1)
-	@$(VERILATOR) $(VFLAGS) -Idv/tb/$(2) -Idv/tb/common -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
+	@$(VERILATOR) $(VFLAGS) $(COV_FLAGS) -Idv/tb/$(2) -Idv/tb/common -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
 	  $$(filter-out $$(TB_$(1)),$$(wildcard dv/tb/$(2)/*.sv)) $$(TB_$(1)) $(abspath $(REF_C)) \
 	  $$(EXTRA_$(1)) --top-module tb_$(1) --Mdir $(BUILD)/$(1)/obj -o ../tb > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
@@ -89,9 +94,15 @@ $(BUILD)/ref/selftest: dv/ref/fa_ref.c dv/ref/fa_ref.h dv/ref/fa_ref_selftest.c
 BENCHES := $(sort $(filter-out ref,$(shell grep -v '^\#' dv/tests.list | cut -d' ' -f1)))
 test:
 	@mkdir -p $(BUILD)/logs
+	@rm -rf $(BUILD)/coverage/tests && mkdir -p $(BUILD)/coverage/tests
 	-@$(MAKE) --no-print-directory -k -j 3 $(BENCHES:%=$(BUILD)/%/tb) $(BUILD)/ref/selftest \
 	  > $(BUILD)/logs/prebuild.log 2>&1
 	@dv/run_tests.sh dv/tests.list $(BUILD) $(RESULTS)
+
+# Coverage of the test list run above, against the targets and the cover points
+COVER_BENCHES := router torus mgmt
+coverage: test
+	@dv/coverage/report.sh $(BUILD)/coverage $(RESULTS) "$(COVER_BENCHES)"
 
 # Murphi models of the flush protocol (outside CI)
 model:

@@ -30,7 +30,8 @@ while read -r bench test seed flag; do
       init_seed=$(( $(printf '%s' "$name" | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
       echo "run: $bench/tb +test=$test +seed=$seed +verilator+rand+reset+2 +verilator+seed+$init_seed" > "$log"
       timeout "$timeout_s" "$build/$bench/tb" +test="$test" +seed="$seed" \
-        +verilator+rand+reset+2 +verilator+seed+"$init_seed" >> "$log" 2>&1
+        +verilator+rand+reset+2 +verilator+seed+"$init_seed" \
+        +verilator+coverage+file+"$build/coverage/tests/$name.dat" >> "$log" 2>&1
       rc=$?
       if [[ $rc -eq 0 ]] && grep -q "^TEST PASSED: $test" "$log" && ! grep -q "^TEST FAILED" "$log"; then
         status=PASS

@@ -6,3 +6,10 @@ rtl/fa_output_port_chk.sv
 rtl/fa_flush_unit_chk.sv
 rtl/fa_local_port_chk.sv
 rtl/fa_mgmt_chk.sv
+rtl/fa_mc_alloc_cov.sv
+rtl/fa_route_unit_cov.sv
+rtl/fa_output_port_cov.sv
+rtl/fa_input_port_cov.sv
+rtl/fa_flush_unit_cov.sv
+rtl/fa_local_port_cov.sv
+rtl/fa_mgmt_cov.sv

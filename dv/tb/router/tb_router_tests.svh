@@ -778,6 +778,98 @@ task automatic test_first_cycle_access();
   if (core.delivered != 1) fail("first_cycle", $sformatf("%0d deliveries, expected 1", core.delivered));
 endtask
 
+// Remote writes pile up behind held VC2 credits on each output until the local
+// VC2 pool is full, then a remote read of this tile's own ID
+task automatic wait_remote_idle(string what);
+  logic [31:0] status;
+  int polls = 0;
+  do begin
+    apb.read_word(RegRemoteStatus, status);
+    if (++polls > 200) begin
+      fail("remote", $sformatf("%s: REMOTE_STATUS still busy (0x%02h)", what, status[7:0]));
+      return;
+    end
+  end while (status[0]);
+endtask
+
+task automatic test_vc2_backlog();
+  int dest_x[4] = '{2, 0, 1, 1};
+  int dest_y[4] = '{1, 1, 2, 0};
+  logic [31:0] flush;
+  reset_plan();
+  configure(4, 4, 1, 1, 'hF);
+  for (int p = 0; p < 4; p++) begin
+    int backlog = router_credits[p] + 8;
+    hold_credit(p, 2, 1);
+    write_expect(RegRemoteDest, 32'(dest_y[p] << 8 | dest_x[p]), 'hF, 0, "REMOTE_DEST");
+    write_expect(RegRemoteAddr, RegRemoteWdata, 'hF, 0, "REMOTE_ADDR");
+    for (int n = 0; n < backlog; n++) begin
+      write_expect(RegRemoteWdata, 32'(n), 'hF, 0, "REMOTE_WDATA");
+      write_expect(RegRemoteCmd, 1, 'h1, 0, "remote write");
+      wait_remote_idle($sformatf("remote write %0d toward %s", n, port_name(p)));
+    end
+    repeat (20) @(posedge clk);
+    if (peer_received(p, 2) != router_credits[p])
+      fail("remote", $sformatf("%s peer took %0d VC2 flits with %0d credits held back",
+                               port_name(p), peer_received(p, 2), router_credits[p]));
+    apb.read_word(RegFlush, flush);
+    if (flush[2]) fail("remote", "FLUSH.EMPTY set with the local VC2 pool full");
+    hold_credit(p, 2, 0);
+    for (int wait_cycles = 0; peer_received(p, 2) < backlog && wait_cycles < 1000; wait_cycles++)
+      @(posedge clk);
+    if (peer_received(p, 2) != backlog)
+      fail("remote", $sformatf("%s peer took %0d of %0d VC2 flits", port_name(p),
+                               peer_received(p, 2), backlog));
+  end
+
+  // A read of this tile goes out of the local input and back through the local output
+  write_expect(RegRemoteDest, 32'(pos_y << 8 | pos_x), 'hF, 0, "REMOTE_DEST own tile");
+  write_expect(RegRemoteAddr, RegId, 'hF, 0, "REMOTE_ADDR of ID");
+  write_expect(RegRemoteCmd, 2, 'h1, 0, "remote read");
+  wait_remote_idle("remote read of the own tile");
+  check_word(RegRemoteStatus, 'h2, 'hFF, "REMOTE_STATUS after the read");
+  check_word(RegRemoteRdata, IdValue, '1, "REMOTE_RDATA of the own ID");
+  final_checks();
+endtask
+
+// Table writes to the word of a tree in use, while spikes of that tree are routed.
+// The writes change only a neighbouring entry, so the spikes keep their route.
+task automatic test_table_write_traffic();
+  int steps = 6;
+  bit stop_writes = 0;
+  int written = 0;
+  logic [31:0] word;
+  reset_plan();
+  set_entry(200, (1 << East) | (1 << North) | (1 << Local));
+  set_entry(201, 0);
+  configure(4, 4, 1, 1, 'hF);
+  for (int step = step_now; step < step_now + steps; step++) begin
+    for (int p = 0; p < 4; p++)
+      for (int i = pick(4, 10); i > 0; i--) void'(peer_spike(p, $urandom % 2, step, 200));
+    for (int i = pick(4, 10); i > 0; i--) void'(core_spike(step, 200));
+  end
+
+  fork
+    begin
+      run_steps(step_now, steps);
+      stop_writes = 1;
+    end
+    begin
+      seed_branch();
+      while (!stop_writes) begin
+        written = pick(0, 31);
+        write_expect(RegTable + 200 / 4, 32'(written << 8), 'h2, 0, "write of entry 201");
+      end
+    end
+  join
+  step_now += steps;
+  final_checks();
+
+  apb.read_word(RegTable + 200 / 4, word);
+  if (word[7:0] != 8'((1 << East) | (1 << North) | (1 << Local)) || word[15:8] != 8'(written))
+    fail("table", $sformatf("word of trees 200 to 203 reads 0x%08h after the writes", word));
+endtask
+
 task automatic run_test(string name);
   case (name)
     "unicast_multicast": test_unicast_multicast();
@@ -793,6 +885,8 @@ task automatic run_test(string name);
     "errors": test_errors();
     "reset_mid_traffic": test_reset_mid_traffic();
     "first_cycle_access": test_first_cycle_access();
+    "vc2_backlog": test_vc2_backlog();
+    "table_write_traffic": test_table_write_traffic();
     default: fail("tb", {"unknown test ", name});
   endcase
 endtask

@@ -58,9 +58,10 @@ while IFS=: read -r file line _; do
   fi
 done < <(cd "$root" && grep -nE "verilator[[:space:]]+coverage_off" rtl/*.sv | grep -vE "_(chk|cov)\.sv:")
 
-# Points are summed over instances, benches and tests. Lines are the statement
-# blocks of Verilator's line coverage. Branches are the arms of if, case and
-# the conditional operator.
+# Points are summed over instances, parameter sets, benches and tests, per
+# source location. Lines and branches are Verilator's own point types: a line
+# point is a block of statements, a branch point one arm of an if or of the
+# conditional operator.
 awk -v excl="$exclusions" -v missed="$dir/missed.txt" -v points="$dir/points.txt" \
     -v line_target="$line_target" -v branch_target="$branch_target" '
   BEGIN {
@@ -96,8 +97,7 @@ awk -v excl="$exclusions" -v missed="$dir/missed.txt" -v points="$dir/points.txt
     if (kv["f"] !~ /^rtl\// || kv["f"] ~ /_(chk|cov)\.sv$/) next
     id = kv["f"] ":" kv["l"] ":" kv["n"] " " kv["o"]
     where = kv["f"] ":" kv["l"]
-    kind[id] = (kv["t"] == "branch" || kv["o"] ~ /^(if|else|elsif|case|case_default)$/) ? "branch" : "line"
-    if (kv["t"] == "line") is_line[id] = 1
+    kind[id] = kv["t"]
     hits[id] += count
     loc[id] = where " " kv["o"]
   }
@@ -106,8 +106,8 @@ awk -v excl="$exclusions" -v missed="$dir/missed.txt" -v points="$dir/points.txt
       split(loc[id], part, " ")
       ekey = part[1] " " part[2]
       if (ekey in excluded) { used[ekey]++; continue }
-      if (id in is_line) { lines++; if (hits[id] > 0) lines_hit++; else print "line   " loc[id] > missed }
-      if (kind[id] == "branch") { branches++; if (hits[id] > 0) branches_hit++; else print "branch " loc[id] > missed }
+      if (kind[id] == "line") { lines++; if (hits[id] > 0) lines_hit++; else print "line   " loc[id] > missed }
+      else { branches++; if (hits[id] > 0) branches_hit++; else print "branch " loc[id] > missed }
     }
     for (e in used) if (used[e] == 0) { print "exclusion matches no point: " e; bad = 1 }
     close(missed)

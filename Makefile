@@ -18,9 +18,13 @@ RESULTS    := $(BUILD)/results.txt
 VFLAGS     := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
               -O2 --x-assign unique --x-initial unique -CFLAGS -O1
 
-# The testbenches carry line, branch and cover point coverage, so one run of
-# the test list gives both the test results and the coverage
+# The single-router and unit testbenches carry line, branch and cover point
+# coverage, so one run of the test list gives both the test results and the
+# coverage. The multi-router benches are built without it, because with
+# --hierarchical and coverage Verilator 5.052 builds a torus bench that
+# crashes with a segmentation fault.
 COVERAGE   ?= 1
+COV_BENCHES := router mc_alloc route_unit
 COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
 # Testbenches: name, top module, sources
@@ -73,7 +77,7 @@ elab:
 define BENCH_RULE
 $(BUILD)/$(1)/tb: $$(TB_$(1)) $$(COMMON_TB) $$(MODELS) $$(REF_SV) $$(REF_C) $$(shell sed -n 's/^\(rtl\/.*\)/\1/p' $(RTL_F) $(CHK_F)) $$(wildcard dv/tb/$(2)/*.sv) $$(wildcard dv/tb/$(2)/*.svh)
 	@mkdir -p $(BUILD)/$(1)
-	@$(VERILATOR) $(VFLAGS) $(COV_FLAGS) -Idv/tb/$(2) -Idv/tb/common -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
+	@$(VERILATOR) $(VFLAGS) $(if $(filter $(1),$(COV_BENCHES)),$(COV_FLAGS)) -Idv/tb/$(2) -Idv/tb/common -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
 	  $$(filter-out $$(TB_$(1)),$$(wildcard dv/tb/$(2)/*.sv)) $$(TB_$(1)) $(abspath $(REF_C)) \
 	  $$(EXTRA_$(1)) --top-module tb_$(1) --Mdir $(BUILD)/$(1)/obj -o ../tb > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
@@ -100,7 +104,7 @@ test:
 	@dv/run_tests.sh dv/tests.list $(BUILD) $(RESULTS)
 
 # Coverage of the test list run above, against the targets and the cover points
-COVER_BENCHES := router torus mgmt
+COVER_BENCHES := router
 coverage: test
 	@dv/coverage/report.sh $(BUILD)/coverage $(RESULTS) "$(COVER_BENCHES)"
 

@@ -20,9 +20,9 @@ VFLAGS     := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-st
 
 # The single-router and unit testbenches carry line, branch and cover point
 # coverage, so one run of the test list gives both the test results and the
-# coverage. The multi-router benches are built without it, because with
-# --hierarchical and coverage Verilator 5.052 builds a torus bench that
-# crashes with a segmentation fault.
+# coverage. The multi-router benches are built without it, because a
+# --hierarchical build with coverage crashes in Verilator 5.052 when it writes
+# its coverage data at the end of a run.
 COVERAGE   ?= 1
 COV_BENCHES := router mc_alloc route_unit
 COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)

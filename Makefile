@@ -93,7 +93,7 @@ test:
 	  > $(BUILD)/logs/prebuild.log 2>&1
 	@dv/run_tests.sh dv/tests.list $(BUILD) $(RESULTS)
 
-# Murphi models of the flush protocol (outside CI)
+# Murphi models of the flush protocol and of VC2 flow control (outside CI)
 model:
 	@command -v rumur > /dev/null || { apt-get update && apt-get install -y rumur; }
 	@model/run_models.sh $(BUILD)/model

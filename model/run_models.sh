@@ -1,5 +1,5 @@
 #!/bin/bash
-# Check every flush model with rumur, usage: model/run_models.sh [build directory]
+# Check every Murphi model with rumur, usage: model/run_models.sh [build directory]
 
 build=${1:-/tmp/build_model}
 here=$(dirname "$0")
@@ -62,6 +62,26 @@ variant old_rule 's/^  RunRing2: true;/  RunRing2: false;/; s/^  RunRing3: true;
 # The mesh without tile 3, where tile 2 cannot route to tile 1
 variant bent 's/^  RunRing2: true;/  RunRing2: false;/; s/^  RunRing3: true;/  RunRing3: false;/; s/^  RunMesh: true;/  RunMesh: false;/; s/^  RunBent: false;/  RunBent: true;/' \
   'invariant "two steps at most" failed'
+
+# VC2 critical bubble on one ring
+check vc2_bubble "$here/vc2_bubble.m" ""
+
+# vc2_variant NAME SED EXPECT: the VC2 model with its constants rewritten
+vc2_variant() {
+  sed -e "$2" "$here/vc2_bubble.m" > "$build/vc2_bubble_$1.m"
+  check "vc2_bubble_$1" "$build/vc2_bubble_$1.m" "$3"
+}
+
+# No handoff: the output holding the mark as its only credit never lets a flit
+# enter while the ring is idle
+vc2_variant no_handoff 's/^  Handoff: true;/  Handoff: false;/' "deadlock"
+
+# An acknowledgement releases the mark even when the mark went round the ring
+# of 2 while the request was out
+vc2_variant no_stale 's/^  StaleCheck: true;/  StaleCheck: false;/' 'invariant "ring keeps a mark" failed'
+
+# An output that asks itself does not serve, and crossing requests wait forever
+vc2_variant serve_wait 's/^  ServeAsking: true;/  ServeAsking: false;/' "deadlock"
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -59,8 +59,8 @@ Unit                  Instances  Job
 ``fa_mc_alloc``       1          One slot per input and cycle, on all outputs
                                  it can use
 ``fa_crossbar``       1          Flit select per output, local output split
-``fa_output_port``    4          Credit counters, VC2 bubble mark, token
-                                 insertion, link register
+``fa_output_port``    4          Credit counters, VC2 bubble mark and its
+                                 handoff, token insertion, link register
 ``fa_flush_unit``     1          Token flags, token emission, release, parity
                                  flip
 ``fa_local_port``     1          Injection checks, parity and hold, management
@@ -259,20 +259,43 @@ Critical bubble on VC2
 
 Each output port also holds the mark defined under "Critical bubble on VC2" in
 the interface specification, loaded on dateline outputs when the port is
-enabled. The port tells the allocator whether it has a VC2 credit and whether
-it has one besides the mark (false when it holds the mark and one credit is
-left). A VC2 flit continuing straight on, from a torus input to the opposite
-output, needs any VC2 credit. Any other VC2 flit toward a torus output, from
-the local input or turning from X into Y, needs a credit besides the mark.
+enabled. The port tells the allocator whether it has a VC2 credit, whether it
+has one for an entering flit (not the mark and not a credit promised to a
+request it serves), and whether the mark is its last VC2 credit. A VC2 flit
+continuing straight on, from a torus input to the opposite output, needs any
+VC2 credit. Any other VC2 flit toward a torus output, from the local input or
+turning from X into Y, needs a credit for an entering flit.
 
 When a straight flit takes the last credit from an output that holds the mark,
 the output drops the mark and the allocator flags the selection to the input.
 The input returns the credit of the freed VC2 slot with ``*_in_bubble`` set,
 and the upstream output that counts it takes the mark. The bubble moves one hop
-against the flow each time a flit uses it, and the ring keeps its single
-bubble. With one initial credit the output that holds the mark has no other VC2
-credit, and a VC2 flit cannot enter the ring at that tile until a straight flit
-moves the mark. That case is open in the design review (S1).
+against the flow each time a flit uses it.
+
+In an idle ring no straight flit comes, and with one initial credit the output
+that holds the mark has no other VC2 credit. The allocator therefore also tells
+each output whether a VC2 head waits to enter there (``enter_wait``). An output
+that holds the mark as its only VC2 credit and sees ``enter_wait`` asks its
+upstream neighbour for the mark. Three registers per output run the handoff:
+
+``asking``
+   Our request is out. It is set with the request pulse, which leaves from a
+   register on the opposite input's ``*_in_mark_req``, and cleared by the
+   acknowledgement.
+``stale``
+   While asking, our mark was taken, a bubble arrived or we served a request
+   ourselves. The acknowledgement then leaves the mark alone.
+``serving``
+   A request from downstream waits for a VC2 credit. While it waits, the last
+   credit is kept from entering flits, as with the mark.
+
+A request is served in the cycle in which the counter stays above zero after
+that cycle's send and return, by setting the mark (or keeping it) and loading
+the acknowledgement into the link register beside the flit. A send in the cycle
+the request arrives still sees the old eligibility, which the model covers as
+the send coming first. The ``stale`` rule is what the Murphi model asked for: in
+a ring of 2 a mark taken while the request is out can come back before the
+acknowledgement, and clearing it then would leave the ring without one.
 
 Local port
 ----------

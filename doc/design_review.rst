@@ -52,8 +52,7 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
      - Critical bubble on VC2: one marked free slot per ring, seeded at the
        dateline output, taken only by flits continuing straight, moved
        upstream with the bubble bit.
-     - ``mgmt.vc2_one_credit``, which still fails (see S1 and the known
-       issues in the README)
+     - ``mgmt.vc2_one_credit`` (see S1)
    * - R5
      - A router is reset while a neighbour holds its flits. The neighbour
        re-enables its port with full credits while slots are still occupied
@@ -96,8 +95,12 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
      - With one initial credit, the tile whose output holds a ring's critical
        bubble can never send a VC2 flit into that ring while the ring is idle.
      - Deadlock
-     - Open, see the known issues in the README.
-     - ``mgmt.bubble_idle_ring``, which fails
+     - An output whose only VC2 credit is the mark, with a flit waiting to
+       enter, asks the upstream output of the ring to mark a credit and drops
+       its own mark on the acknowledgement.
+     - ``mgmt.bubble_idle_ring`` (rings of 2, 3, 4, 7 and 8),
+       ``mgmt.vc2_one_credit``, ``make model`` (its variant without handoff
+       must stop)
    * - S2
      - The plan's local hold (hold a core flit of parity p while the local
        flag of p is set) does not stop a core from starting step t+2 while a
@@ -147,3 +150,36 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
        enabled ports. No hardware change.
      - ``make model`` (its variant without one tile must fail the two-step
        invariant)
+   * - S8
+     - With one initial credit, remote accesses hang on the 8 by 2 torus of
+       ``mgmt.vc2_one_credit``. Its y rings have two tiles, and a management
+       flit never goes straight on in a ring of 2 or 3, because the shorter way
+       round is one hop. Every access from row 1 to row 0 turns north at a tile
+       whose north output holds the mark, so the mark never moves. The ring of
+       8 is not needed for the hang. With the handoff the same runs pass, so
+       no second fault shows there.
+     - Deadlock
+     - The handoff of S1, which moves the mark without straight traffic.
+     - ``mgmt.vc2_one_credit`` (8x2, 3x3, 2x3, 7x2, 1x8),
+       ``mgmt.vc2_long_links``
+   * - S9
+     - A mark handoff in which the acknowledgement always clears the mark. In
+       a ring of 2, a straight flit takes the requester's mark while the
+       request is out, the mark goes round and comes back with a bubble, and
+       the late acknowledgement clears it. The ring has no bubble left. Found
+       by the Murphi model.
+     - Deadlock
+     - The acknowledgement clears the mark only if the mark was not taken, no
+       bubble arrived and the output served no request while its request was
+       out.
+     - ``make model`` (its variant without this rule must lose the mark),
+       ``mgmt.mark_stale_ack``
+   * - S10
+     - A mark handoff in which an output with its own request out waits before
+       serving one. Two outputs of a ring of 2 that both hold a mark and ask
+       each other wait forever. Found by the Murphi model.
+     - Deadlock
+     - An output serves a request at once when it holds the mark, keeps the
+       mark and no longer lets its own acknowledgement clear it.
+     - ``make model`` (its variant that waits must stop),
+       ``mgmt.mark_crossing_requests``

@@ -56,6 +56,15 @@ their own prefix.
      - out
      - 1
      - The VC2 slot returned with ``east_in_credit[2]`` is the ring's critical bubble
+   * - ``east_in_mark_req``
+     - out
+     - 1
+     - Pulses for one cycle to ask the east neighbour's west output, which feeds
+       this input, to mark a VC2 credit (sent for this router's west output)
+   * - ``east_in_mark_ack``
+     - in
+     - 1
+     - Acknowledgement of ``east_in_mark_req`` from the east neighbour
    * - ``east_out_valid``
      - out
      - 1
@@ -76,6 +85,14 @@ their own prefix.
      - in
      - 1
      - Bubble bit from the downstream input, valid with ``east_out_credit[2]``
+   * - ``east_out_mark_req``
+     - in
+     - 1
+     - Request from the east neighbour that this output mark a VC2 credit
+   * - ``east_out_mark_ack``
+     - out
+     - 1
+     - Pulses for one cycle when this output has served ``east_out_mark_req``
    * - ``inj_tvalid``, ``inj_tready``, ``inj_tdata[63:0]``
      - in, out, in
      - 1, 1, 64
@@ -210,19 +227,81 @@ Critical bubble on VC2
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Management flits use one VC, so every ring (one direction of one row or one
-column) keeps one free VC2 slot marked as its critical bubble. The output port
-that holds the credit of that slot holds the mark. The rules are:
+column) keeps at least one free VC2 slot marked as its critical bubble. Flits
+entering the ring never take it, so the ring is never full and VC2 cannot
+deadlock inside it. The output port that holds the credit of that slot holds the
+mark, one flag per output. The rules are:
 
 * When a port is enabled, its output takes the mark if it is a dateline output.
   Every other output starts without it.
 * A VC2 flit entering a ring (from the local input, or turning from the x ring
-  into the y ring) may leave only if the output has a VC2 credit that is not the
-  mark (VC2 credits > 1 when the output holds the mark, > 0 otherwise).
+  into the y ring) may leave only on a credit that is neither the mark nor
+  promised to a request that the output serves (VC2 credits > 1 when the
+  output holds the mark or serves a request, > 0 otherwise).
 * A VC2 flit continuing straight may take any VC2 credit. When the only VC2
   credit left is the mark, the flit takes it, the output loses the mark, and the
   input that the flit leaves returns that slot's credit with the bubble bit set.
 * A credit pulse on VC2 with the bubble bit set gives the receiving output the
   mark. A bubble bit without a VC2 credit pulse is ignored.
+
+With these rules alone, an output whose only VC2 credit is the mark can send no
+entering flit until a straight flit moves the mark, and in an idle ring none
+comes. With one initial credit this is always the case at the output that holds
+the mark. Rings of 2 and 3 never carry straight management flits at all,
+because the shorter way round is one hop, so there the mark never moves. Such
+an output therefore hands its mark upstream:
+
+* When an output holds the mark, has no other VC2 credit and a VC2 flit waits to
+  enter there, it sends a mark request upstream, a one-cycle pulse on the
+  ``*_in_mark_req`` of the opposite port (the east output asks on
+  ``west_in_mark_req``). It has at most one request out and sends no other
+  until the acknowledgement arrives.
+* An output that receives a request on ``*_out_mark_req`` serves it in the
+  first cycle in which it has a VC2 credit left after that cycle's sends and
+  returns. If it holds the mark it keeps it, otherwise it marks that credit.
+  It then pulses ``*_out_mark_ack``. From the request until it is served, the
+  output keeps its last VC2 credit from entering flits as if it were marked.
+* The acknowledgement on ``*_in_mark_ack`` clears the requesting output's mark,
+  unless the mark changed while the request was out: a straight flit took it,
+  a bubble arrived at that output, or the output served a request itself. The
+  output then keeps whatever mark it holds and asks again if it still needs to.
+* A port ignores mark requests and acknowledgements while it is disabled, and
+  disabling it clears its mark and any request it sent or serves.
+
+The request travels with the credit returns and the acknowledgement with the
+flits, so each sees the delay of its direction of the link. A port must stay
+disabled longer than the delay of its links, so that no request or
+acknowledgement sent before the disable arrives after the enable. The rejoin
+procedure meets this.
+
+For example, take a row of three tiles with one initial credit, where the east
+output of tile 2 holds the mark and tile 2 starts a remote write to tile 0. The
+east output asks on ``west_in_mark_req``. The east output of tile 1 has its free
+credit, marks it and acknowledges. When the acknowledgement arrives, tile 2
+clears its mark and the write leaves on the now ordinary credit. Tile 1 holds
+the mark until it needs to enter the ring itself.
+
+The handoff was model-checked before it was built (``make model``, model
+``vc2_bubble``) on rings of 2 and 3 with one credit per link, links of any
+delay, straight, entering and leaving flits, and disable and enable of the
+ring. The model checks that the ring always holds a mark or a bubble in flight,
+that a mark sits only on a non-zero counter, that at most one request is out
+per link and every acknowledgement answers one, that no state is stuck, and
+that with new traffic stopped every entering flit can enter and the ring can
+drain. Three variants must fail. Without the handoff the model stops with a flit
+that can never enter. If an acknowledgement always cleared the mark, the mark
+could go round a ring of 2 while the request was out, return to the requester
+and be cleared there, leaving the ring without one. If an output that has a
+request out waited before serving one, two outputs that both hold a mark and
+ask each other would wait forever. The rules above avoid all three. They can
+leave a ring with more than one mark for a while, which is safe, and a request
+that reaches an output holding a mark removes one.
+
+The model covers one credit per link only, and a cycle of the RTL in which
+several of its events coincide is checked as one order of those events.
+Verification of the RTL relies on these rules holding at every output: a mark
+only on a non-zero VC2 counter, an acknowledgement only while a request is out,
+and at most one request out per link.
 
 Local port
 ----------
@@ -681,7 +760,7 @@ count separately.
 Reset and configuration
 -----------------------
 
-While ``rst_n`` is low every valid, ready, credit, bubble and strobe output
+While ``rst_n`` is low every valid, ready, credit, bubble, mark and strobe output
 is low, no input is sampled, and flits that arrive are lost. The data outputs
 (``*_out_flit``, ``ej_tdata``, ``prdata``) carry no meaning while their valid or
 ready signal is low. After reset every port is disabled, every credit counter

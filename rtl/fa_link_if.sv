@@ -9,6 +9,22 @@ interface fa_link_if;
   logic [   NumVcs-1:0] credit;
   logic                 bubble;
 
-  modport tx(output valid, output vc, output flit, input credit, input bubble);
+  // VC2 mark handoff: the request travels with the credits, the
+  // acknowledgement with the flits
+  logic                 mark_req;
+  logic                 mark_ack;
+
+  modport tx(
+      output valid,
+      output vc,
+      output flit,
+      output mark_ack,
+      input credit,
+      input bubble,
+      input mark_req
+  );
   modport rx(input valid, input vc, input flit, output credit, output bubble);
+
+  // An output port's side of the link that feeds its ring from upstream
+  modport up(output mark_req, input mark_ack);
 endinterface

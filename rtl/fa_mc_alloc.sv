@@ -103,6 +103,7 @@ module fa_mc_alloc
   port_vec_t                               vc2_resp;
   vc_vec_t                                 cred_avail   [NumTorus];
   logic      [ NumTorus-1:0]               cred_nonmark;
+  logic      [ NumTorus-1:0]               mark_last;
   logic                                    ej_room;
   logic                                    mq_room;
   port_vec_t                               tok_valid;
@@ -128,6 +129,7 @@ module fa_mc_alloc
   for (genvar o = 0; o < NumTorus; o++) begin : g_out
     assign cred_avail[o]   = out[o].cred_avail;
     assign cred_nonmark[o] = out[o].cred_nonmark;
+    assign mark_last[o]    = out[o].mark_last;
     assign xbar.vc[o]      = xbar_vc[o];
   end
 
@@ -233,6 +235,21 @@ module fa_mc_alloc
         end
       end
     end
+  end
+
+  // A VC2 head that enters a ring asks its output for a mark handoff
+  for (genvar o = 0; o < NumTorus; o++) begin : g_enter_wait
+    port_vec_t entering;
+
+    for (genvar i = 0; i < NumPorts; i++) begin : g_in
+      if (mgmt_continues(PortWidth'(i), PortWidth'(o))) begin : g_straight
+        assign entering[i] = 1'b0;
+      end else begin : g_enter
+        assign entering[i] = has_branch[i][o][Vc2];
+      end
+    end
+
+    assign out[o].enter_wait = (entering != '0);
   end
 
   // Output stage of the first iteration. The VC and input arbiters work in
@@ -408,7 +425,7 @@ module fa_mc_alloc
     if (i < NumTorus) begin : g_torus
       localparam int unsigned Straight = int'(opposite_port(PortWidth'(i)));
 
-      assign bubble[i] = chosen[i][Straight][Vc2] && !cred_nonmark[Straight];
+      assign bubble[i] = chosen[i][Straight][Vc2] && mark_last[Straight];
     end else begin : g_local
       assign bubble[i] = 1'b0;
     end

@@ -6,6 +6,10 @@ interface fa_out_if;
   // Credit state, driven by the output port
   logic [   NumVcs-1:0] cred_avail;
   logic                 cred_nonmark;
+  logic                 mark_last;
+
+  // A VC2 flit waits to enter the ring here, driven by the allocator
+  logic                 enter_wait;
 
   // Flit from the crossbar
   logic                 send_valid;
@@ -15,12 +19,14 @@ interface fa_out_if;
   modport port(
       output cred_avail,
       output cred_nonmark,
+      output mark_last,
+      input enter_wait,
       input send_valid,
       input send_vc,
       input send_flit
   );
 
-  modport alloc(input cred_avail, input cred_nonmark);
+  modport alloc(input cred_avail, input cred_nonmark, input mark_last, output enter_wait);
   modport flush(input cred_avail);
   modport xbar(output send_valid, output send_vc, output send_flit);
 endinterface

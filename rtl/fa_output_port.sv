@@ -1,6 +1,8 @@
 // Torus output port. The link register takes a flush token ahead of a crossbar
 // flit. We hold one credit counter per VC and the ring's VC2 mark, load them when
-// the port is enabled and keep them at zero while it is disabled.
+// the port is enabled and keep them at zero while it is disabled. When the mark
+// is our only VC2 credit and a flit waits to enter, we ask the upstream output of
+// the ring to mark a credit of its own and drop ours on its acknowledgement.
 
 module fa_output_port
   import fa_pkg::*;
@@ -13,8 +15,11 @@ module fa_output_port
            fa_out_if.port out,
            fa_tok_if.port tok,
            fa_link_if.tx  link,
+           fa_link_if.up  up,
     output err_inc_t      err
 );
+
+  localparam int unsigned Upstream = int'(opposite_port(PortWidth'(PortId)));
 
   logic                                           enabled;
   logic                                           enabled_q;
@@ -35,6 +40,18 @@ module fa_output_port
   logic        [     NumVcs-1:0]                  refill;
   logic                                           take_mark;
   logic                                           give_mark;
+  logic        [CreditWidth-1:0]                  vc2_next;
+
+  logic                                           up_live;
+  logic                                           asking_q;
+  logic                                           stale_q;
+  logic                                           serving_q;
+  logic                                           serving;
+  logic                                           serve;
+  logic                                           ask;
+  logic                                           release_mark;
+  logic                                           ask_req_q;
+  logic                                           link_ack;
 
   logic                                           link_valid;
   logic        [    VcWidth-1:0]                  link_vc;
@@ -44,12 +61,16 @@ module fa_output_port
   assign live         = enabled && enabled_q;
   assign init_credits = cfg.init_credits[PortId];
   assign dateline     = is_dateline(cfg, PortWidth'(PortId));
+  assign up_live      = live && cfg.port_en[Upstream];
 
   // Credit state
   for (genvar v = 0; v < NumVcs; v++) begin : g_avail
     assign out.cred_avail[v] = (count[v] != '0);
   end
-  assign out.cred_nonmark = (count[Vc2] != '0) && !(mark && count[Vc2] == CreditWidth'(1));
+  // A credit promised to a request we serve is kept from entering flits like the mark
+  assign out.cred_nonmark = (count[Vc2] != '0) &&
+      !((mark || serving_q) && count[Vc2] == CreditWidth'(1));
+  assign out.mark_last = mark && count[Vc2] == CreditWidth'(1);
 
   // Link register source
   always_comb begin
@@ -81,22 +102,44 @@ module fa_output_port
     end
   end
 
-  assign take_mark = spend[Vc2] && !out.cred_nonmark;
+  assign take_mark = spend[Vc2] && out.mark_last;
   assign give_mark = refill[Vc2] && link.bubble;
+  assign vc2_next = count[Vc2] + CreditWidth'(refill[Vc2]) - CreditWidth'(spend[Vc2]);
+
+  // Mark handoff. A request from downstream is served as soon as a VC2 credit is
+  // left after this cycle: we keep the mark if we hold it, or mark that credit.
+  assign serving = serving_q || (live && link.mark_req);
+  assign serve = serving && (vc2_next != '0);
+
+  // Our own request stays out until the acknowledgement. If our mark was taken,
+  // joined by a bubble or reused to serve meanwhile (stale), the acknowledgement
+  // must not drop it, because in a ring of 2 the mark can come back to us.
+  assign ask = up_live && out.enter_wait && out.mark_last && !asking_q && !serving && !take_mark;
+  assign release_mark = up_live && up.mark_ack && asking_q && !stale_q && !take_mark &&
+      !give_mark && !serve;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enabled_q <= 1'b0;
       count     <= '0;
       mark      <= 1'b0;
+      asking_q  <= 1'b0;
+      stale_q   <= 1'b0;
+      serving_q <= 1'b0;
     end else begin
       enabled_q <= enabled;
       if (!enabled) begin
-        count <= '0;
-        mark  <= 1'b0;
+        count     <= '0;
+        mark      <= 1'b0;
+        asking_q  <= 1'b0;
+        stale_q   <= 1'b0;
+        serving_q <= 1'b0;
       end else if (!enabled_q) begin
-        count <= {NumVcs{init_credits}};
-        mark  <= dateline;
+        count     <= {NumVcs{init_credits}};
+        mark      <= dateline;
+        asking_q  <= 1'b0;
+        stale_q   <= 1'b0;
+        serving_q <= 1'b0;
       end else begin
         for (int v = 0; v < NumVcs; v++) begin
           if (refill[v] && !spend[v]) begin
@@ -105,19 +148,30 @@ module fa_output_port
             count[v] <= count[v] - 1'b1;
           end
         end
-        mark <= give_mark || (mark && !take_mark);
+        mark      <= give_mark || serve || (mark && !take_mark && !release_mark);
+        serving_q <= serving && !serve;
+        asking_q  <= ask || (asking_q && up_live && !up.mark_ack);
+        if (ask) begin
+          stale_q <= give_mark;
+        end else if (asking_q) begin
+          stale_q <= stale_q || take_mark || give_mark || serve;
+        end
       end
     end
   end
 
-  // Link register
+  // Link register, with the acknowledgement and the request upstream
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       link_valid <= 1'b0;
       link_vc    <= '0;
       link_flit  <= '0;
+      link_ack   <= 1'b0;
+      ask_req_q  <= 1'b0;
     end else begin
       link_valid <= enabled && send;
+      link_ack   <= live && serve;
+      ask_req_q  <= ask;
       if (send) begin
         link_vc   <= send_vc;
         link_flit <= send_flit;
@@ -128,6 +182,8 @@ module fa_output_port
   assign link.valid = link_valid;
   assign link.vc    = link_vc;
   assign link.flit  = link_flit;
+  assign link.mark_ack = link_ack;
+  assign up.mark_req = ask_req_q;
 
   always_comb begin
     err = '0;

@@ -20,7 +20,17 @@ module fa_output_port_chk
     input logic                                    link_valid,
     input logic [    VcWidth-1:0]                  link_vc,
     input logic [            2:0]                  link_type,
-    input logic [ErrIncWidth-1:0]                  overflow_count
+    input logic [ErrIncWidth-1:0]                  overflow_count,
+    input logic                                    up_live,
+    input logic                                    mark_req,
+    input logic                                    mark_ack_out,
+    input logic                                    up_ack,
+    input logic                                    up_req_out,
+    input logic                                    asking,
+    input logic                                    stale,
+    input logic                                    serving,
+    input logic                                    serve,
+    input logic                                    ask
 );
 
   logic               live;
@@ -50,7 +60,7 @@ module fa_output_port_chk
 
   a_disabled_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !enabled |=> !link_valid && count == '0 && !mark);
+      !enabled |=> !link_valid && count == '0 && !mark && !mark_ack_out && !asking && !serving);
 
   a_enable_load :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -66,7 +76,40 @@ module fa_output_port_chk
   a_mark_take :
   assert property (@(posedge clk) disable iff (!rst_n)
       live && (token || send_valid) && used_vc == VcWidth'(Vc2) && count[Vc2] == 1 && mark &&
-      !(credit[Vc2] && credit_bubble) |=> !mark);
+      !(credit[Vc2] && credit_bubble) && !serve |=> !mark);
+
+  // Mark handoff
+  a_ask_mark_only :
+  assert property (@(posedge clk) disable iff (!rst_n) ask |-> mark && count[Vc2] == 1 && !asking);
+
+  a_ask_request :
+  assert property (@(posedge clk) disable iff (!rst_n) ask |=> up_req_out && asking);
+
+  a_request_one :
+  assert property (@(posedge clk) disable iff (!rst_n) up_req_out |-> !ask);
+
+  a_ack_paired :
+  assert property (@(posedge clk) disable iff (!rst_n) up_live && up_ack |-> asking);
+
+  a_request_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) live && mark_req |-> !serving);
+
+  a_serve_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) serve |=> mark_ack_out && mark);
+
+  a_serve_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live && serving && !serve |=> serving && !mark_ack_out);
+
+  a_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      up_live && up_ack && asking && !stale && !serve && !(credit[Vc2] && credit_bubble) &&
+      !((token || send_valid) && used_vc == VcWidth'(Vc2) && count[Vc2] == 1) |=> !mark);
+
+  a_stale_keeps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live && up_live && up_ack && asking && stale && mark &&
+      !((token || send_valid) && used_vc == VcWidth'(Vc2) && count[Vc2] == 1) |=> mark);
 
   a_overflow_count :
   assert property (@(posedge clk) disable iff (!rst_n) overflow_count == ErrIncWidth'($countones(
@@ -102,5 +145,15 @@ bind fa_output_port fa_output_port_chk u_output_port_chk (
     .link_valid    (link_valid),
     .link_vc       (link_vc),
     .link_type     (link_flit[FlitWidth-1-:3]),
-    .overflow_count(err[ErrCreditOverflow])
+    .overflow_count(err[ErrCreditOverflow]),
+    .up_live       (up_live),
+    .mark_req      (link.mark_req),
+    .mark_ack_out  (link.mark_ack),
+    .up_ack        (up.mark_ack),
+    .up_req_out    (up.mark_req),
+    .asking        (asking_q),
+    .stale         (stale_q),
+    .serving       (serving_q),
+    .serve         (serve),
+    .ask           (ask)
 );

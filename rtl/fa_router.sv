@@ -12,11 +12,15 @@ module fa_router
     input  logic [FlitWidth-1:0] east_in_flit,
     output logic [   NumVcs-1:0] east_in_credit,
     output logic                 east_in_bubble,
+    output logic                 east_in_mark_req,
+    input  logic                 east_in_mark_ack,
     output logic                 east_out_valid,
     output logic [  VcWidth-1:0] east_out_vc,
     output logic [FlitWidth-1:0] east_out_flit,
     input  logic [   NumVcs-1:0] east_out_credit,
     input  logic                 east_out_bubble,
+    input  logic                 east_out_mark_req,
+    output logic                 east_out_mark_ack,
 
     // West link
     input  logic                 west_in_valid,
@@ -24,11 +28,15 @@ module fa_router
     input  logic [FlitWidth-1:0] west_in_flit,
     output logic [   NumVcs-1:0] west_in_credit,
     output logic                 west_in_bubble,
+    output logic                 west_in_mark_req,
+    input  logic                 west_in_mark_ack,
     output logic                 west_out_valid,
     output logic [  VcWidth-1:0] west_out_vc,
     output logic [FlitWidth-1:0] west_out_flit,
     input  logic [   NumVcs-1:0] west_out_credit,
     input  logic                 west_out_bubble,
+    input  logic                 west_out_mark_req,
+    output logic                 west_out_mark_ack,
 
     // North link
     input  logic                 north_in_valid,
@@ -36,11 +44,15 @@ module fa_router
     input  logic [FlitWidth-1:0] north_in_flit,
     output logic [   NumVcs-1:0] north_in_credit,
     output logic                 north_in_bubble,
+    output logic                 north_in_mark_req,
+    input  logic                 north_in_mark_ack,
     output logic                 north_out_valid,
     output logic [  VcWidth-1:0] north_out_vc,
     output logic [FlitWidth-1:0] north_out_flit,
     input  logic [   NumVcs-1:0] north_out_credit,
     input  logic                 north_out_bubble,
+    input  logic                 north_out_mark_req,
+    output logic                 north_out_mark_ack,
 
     // South link
     input  logic                 south_in_valid,
@@ -48,11 +60,15 @@ module fa_router
     input  logic [FlitWidth-1:0] south_in_flit,
     output logic [   NumVcs-1:0] south_in_credit,
     output logic                 south_in_bubble,
+    output logic                 south_in_mark_req,
+    input  logic                 south_in_mark_ack,
     output logic                 south_out_valid,
     output logic [  VcWidth-1:0] south_out_vc,
     output logic [FlitWidth-1:0] south_out_flit,
     input  logic [   NumVcs-1:0] south_out_credit,
     input  logic                 south_out_bubble,
+    input  logic                 south_out_mark_req,
+    output logic                 south_out_mark_ack,
 
     // Injection from the core
     input  logic                 inj_tvalid,
@@ -193,6 +209,9 @@ module fa_router
 
   // Torus outputs
   for (genvar port = 0; port < NumTorus; port++) begin : g_output
+    // The ring of this output is fed from upstream through the opposite input
+    localparam int unsigned Upstream = int'(opposite_port(PortWidth'(port)));
+
     fa_output_port #(
         .PortId(port)
     ) u_output_port (
@@ -202,9 +221,28 @@ module fa_router
         .out  (out[port]),
         .tok  (tok),
         .link (link_out[port]),
+        .up   (link_in[Upstream]),
         .err  (err[ErrSrcOutput+port])
     );
   end
+
+  // Mark handoff pins
+  assign east_in_mark_req = link_in[PortEast].mark_req;
+  assign link_in[PortEast].mark_ack = east_in_mark_ack;
+  assign east_out_mark_ack = link_out[PortEast].mark_ack;
+  assign link_out[PortEast].mark_req = east_out_mark_req;
+  assign west_in_mark_req = link_in[PortWest].mark_req;
+  assign link_in[PortWest].mark_ack = west_in_mark_ack;
+  assign west_out_mark_ack = link_out[PortWest].mark_ack;
+  assign link_out[PortWest].mark_req = west_out_mark_req;
+  assign north_in_mark_req = link_in[PortNorth].mark_req;
+  assign link_in[PortNorth].mark_ack = north_in_mark_ack;
+  assign north_out_mark_ack = link_out[PortNorth].mark_ack;
+  assign link_out[PortNorth].mark_req = north_out_mark_req;
+  assign south_in_mark_req = link_in[PortSouth].mark_req;
+  assign link_in[PortSouth].mark_ack = south_in_mark_ack;
+  assign south_out_mark_ack = link_out[PortSouth].mark_ack;
+  assign link_out[PortSouth].mark_req = south_out_mark_req;
 
   // Timestep flush
   fa_flush_unit u_flush_unit (

@@ -13,13 +13,17 @@ module fa_tb_link_peer #(
     output logic [63:0] tx_flit,
     input  logic [2:0]  tx_credit,
     input  logic        tx_bubble,
+    input  logic        tx_mark_req,
+    output logic        tx_mark_ack,
 
     // From the router output
     input  logic        rx_valid,
     input  logic [1:0]  rx_vc,
     input  logic [63:0] rx_flit,
     output logic [2:0]  rx_credit,
-    output logic        rx_bubble
+    output logic        rx_bubble,
+    output logic        rx_mark_req,
+    input  logic        rx_mark_ack
 );
 
   import fa_tb_pkg::*;
@@ -53,6 +57,14 @@ module fa_tb_link_peer #(
   longint credits_in[3];
   bit tx_mark = 0;
 
+  // Mark handoff: the router asks us to mark a credit, and we may ask the router
+  bit tx_mark_pending = 0;
+  bit mark_ack_hold = 0;
+  int tx_mark_requests = 0;
+  bit rx_mark_asked = 0;
+  bit rx_mark_ask_next = 0;
+  int rx_mark_acks = 0;
+
   // Receiver
   int rx_slots[3];
   longint rx_due_0[$];
@@ -75,6 +87,8 @@ module fa_tb_link_peer #(
     tx_flit = '0;
     rx_credit = 0;
     rx_bubble = 0;
+    tx_mark_ack = 0;
+    rx_mark_req = 0;
     foreach (tx_count[v]) tx_count[v] = 0;
     foreach (rx_slots[v]) rx_slots[v] = 0;
   end
@@ -88,6 +102,9 @@ module fa_tb_link_peer #(
     tx_dateline = tx_is_dateline;
     rx_dateline = rx_is_dateline;
     tx_mark = 0;
+    tx_mark_pending = 0;
+    rx_mark_asked = 0;
+    rx_mark_ask_next = 0;
     for (int v = 0; v < 3; v++) begin
       tx_count[v] = tx_credits;
       rx_slots[v] = 0;
@@ -125,6 +142,12 @@ module fa_tb_link_peer #(
   function automatic void force_send(int vc, flit_t flit);
     forced_vc.push_back(vc);
     forced_flit.push_back(flit);
+  endfunction
+
+  // Ask the router's output to mark one of its credits for us
+  function automatic void ask_mark();
+    if (rx_mark_asked) fail(Name, "test asked for a second mark while one request is out");
+    rx_mark_ask_next = 1;
   endfunction
 
   function automatic int tx_pending();
@@ -174,6 +197,20 @@ module fa_tb_link_peer #(
       end
       if (tx_bubble && tx_credit[2]) tx_mark = 1;
 
+      // The peer stands for an upstream output with a free VC2 credit, so it
+      // acknowledges a mark request in the next cycle
+      tx_mark_ack <= 0;
+      if (tx_mark_pending && !mark_ack_hold) begin
+        tx_mark_ack <= 1;
+        tx_mark_pending = 0;
+        tx_mark = 1;
+      end
+      if (tx_mark_req && enabled && rst_n) begin
+        if (tx_mark_pending) fail(Name, "second mark request in flight");
+        tx_mark_pending = 1;
+        tx_mark_requests++;
+      end
+
       tx_valid <= 0;
       if (forced_flit.size() != 0) begin
         tx_valid <= 1;
@@ -215,6 +252,17 @@ module fa_tb_link_peer #(
     cycle <= cycle + 1;
     rx_credit <= 0;
     rx_bubble <= 0;
+    rx_mark_req <= 0;
+    if (rst_n && enabled && rx_mark_ask_next) begin
+      rx_mark_req <= 1;
+      rx_mark_ask_next = 0;
+      rx_mark_asked = 1;
+    end
+    if (rst_n && enabled && rx_mark_ack) begin
+      if (!rx_mark_asked) fail(Name, "mark acknowledgement without a request");
+      rx_mark_asked = 0;
+      rx_mark_acks++;
+    end
     if (rst_n && rx_valid) begin
       int vc;
       int kind;

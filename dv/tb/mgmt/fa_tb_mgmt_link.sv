@@ -22,6 +22,8 @@ module fa_tb_mgmt_link (
     input  logic [63:0] up_flit,
     output logic [ 2:0] up_credit,
     output logic        up_bubble,
+    input  logic        up_mark_ack,
+    output logic        up_mark_req,
 
     // Receiving router input
     output logic        down_valid,
@@ -29,6 +31,8 @@ module fa_tb_mgmt_link (
     output logic [63:0] down_flit,
     input  logic [ 2:0] down_credit,
     input  logic        down_bubble,
+    output logic        down_mark_ack,
+    input  logic        down_mark_req,
 
     // Status for the test
     output bit     quiet,
@@ -42,8 +46,8 @@ module fa_tb_mgmt_link (
 
   localparam int Depth = 64;
 
-  logic [66:0] flit_line[Depth];
-  logic [3:0] credit_line[Depth];
+  logic [67:0] flit_line[Depth];
+  logic [4:0] credit_line[Depth];
   logic [5:0] write_pointer;
   int outstanding[3];
   longint cycle;
@@ -64,29 +68,32 @@ module fa_tb_mgmt_link (
         credit_line[i] <= '0;
       end
     end else begin
-      flit_line[write_pointer] <= {up_valid, up_vc, up_flit};
-      credit_line[write_pointer] <= {down_bubble, down_credit};
+      flit_line[write_pointer] <= {up_mark_ack, up_valid, up_vc, up_flit};
+      credit_line[write_pointer] <= {down_mark_req, down_bubble, down_credit};
       write_pointer <= write_pointer + 1;
     end
   end
 
-  // A delay of 0 is a plain wire
+  // A delay of 0 is a plain wire. The mark acknowledgement travels with the
+  // flits and the mark request with the credits.
   always_comb begin
-    logic [66:0] flit_word;
-    logic [3:0] credit_word;
-    flit_word = flit_delay == 0 ? {up_valid, up_vc, up_flit} :
+    logic [67:0] flit_word;
+    logic [4:0] credit_word;
+    flit_word = flit_delay == 0 ? {up_mark_ack, up_valid, up_vc, up_flit} :
         flit_line[6'(write_pointer - 6'(flit_delay))];
-    credit_word = credit_delay == 0 ? {down_bubble, down_credit} :
+    credit_word = credit_delay == 0 ? {down_mark_req, down_bubble, down_credit} :
         credit_line[6'(write_pointer - 6'(credit_delay))];
     if (!enabled || !rst_n) begin
       flit_word = '0;
       credit_word = '0;
     end
+    down_mark_ack = flit_word[67];
     down_valid = flit_word[66];
     down_vc = flit_word[65:64];
     down_flit = flit_word[63:0];
     up_credit = credit_word[2:0];
     up_bubble = credit_word[3];
+    up_mark_req = credit_word[4];
   end
 
   // Credit loop and VC rules at the sending end

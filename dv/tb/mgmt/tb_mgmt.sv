@@ -60,6 +60,12 @@ module tb_mgmt;
   logic [63:0] link_flit[MaxTiles][4];
   logic [2:0] return_credit[MaxTiles][4];
   logic return_bubble[MaxTiles][4];
+  logic out_mark_req[MaxTiles][4];
+  logic out_mark_ack[MaxTiles][4];
+  logic in_mark_req[MaxTiles][4];
+  logic in_mark_ack[MaxTiles][4];
+  logic link_mark_ack[MaxTiles][4];
+  logic return_mark_req[MaxTiles][4];
 
   // Tile agents and monitors
   int apb_sequence[MaxTiles];
@@ -148,11 +154,15 @@ module tb_mgmt;
         .in_flit(in_flit[gt]),
         .in_credit(in_credit[gt]),
         .in_bubble(in_bubble[gt]),
+        .in_mark_req(in_mark_req[gt]),
+        .in_mark_ack(in_mark_ack[gt]),
         .out_valid(out_valid[gt]),
         .out_vc(out_vc[gt]),
         .out_flit(out_flit[gt]),
         .out_credit(out_credit[gt]),
-        .out_bubble(out_bubble[gt])
+        .out_bubble(out_bubble[gt]),
+        .out_mark_req(out_mark_req[gt]),
+        .out_mark_ack(out_mark_ack[gt])
     );
 
     always @(posedge clk) begin
@@ -183,11 +193,15 @@ module tb_mgmt;
           .up_flit(out_flit[gt][gp]),
           .up_credit(out_credit[gt][gp]),
           .up_bubble(out_bubble[gt][gp]),
+          .up_mark_ack(out_mark_ack[gt][gp]),
+          .up_mark_req(out_mark_req[gt][gp]),
           .down_valid(link_valid[gt][gp]),
           .down_vc(link_vc[gt][gp]),
           .down_flit(link_flit[gt][gp]),
           .down_credit(return_credit[gt][gp]),
           .down_bubble(return_bubble[gt][gp]),
+          .down_mark_ack(link_mark_ack[gt][gp]),
+          .down_mark_req(return_mark_req[gt][gp]),
           .quiet(link_quiet[gt][gp]),
           .spike_count(link_spike_count[gt][gp]),
           .spike_first(link_spike_first[gt][gp]),
@@ -203,6 +217,8 @@ module tb_mgmt;
         in_flit[gt][gp] = link_flit[neighbour][opposite(gp)];
         return_credit[gt][gp] = in_credit[neighbour][opposite(gp)];
         return_bubble[gt][gp] = in_bubble[neighbour][opposite(gp)];
+        in_mark_ack[gt][gp] = link_mark_ack[neighbour][opposite(gp)];
+        return_mark_req[gt][gp] = in_mark_req[neighbour][opposite(gp)];
       end
     end
   end
@@ -221,6 +237,10 @@ module tb_mgmt;
   logic [63:0] solo_out_flit[4];
   logic [2:0] solo_out_credit[4];
   logic solo_out_bubble[4];
+  logic solo_in_mark_req[4];
+  logic solo_in_mark_ack[4];
+  logic solo_out_mark_req[4];
+  logic solo_out_mark_ack[4];
 
   logic peer_tx_valid[4];
   logic [1:0] peer_tx_vc[4];
@@ -266,41 +286,57 @@ module tb_mgmt;
       .east_in_flit(solo_in_flit[East]),
       .east_in_credit(solo_in_credit[East]),
       .east_in_bubble(solo_in_bubble[East]),
+      .east_in_mark_req(solo_in_mark_req[East]),
+      .east_in_mark_ack(solo_in_mark_ack[East]),
       .east_out_valid(solo_out_valid[East]),
       .east_out_vc(solo_out_vc[East]),
       .east_out_flit(solo_out_flit[East]),
       .east_out_credit(solo_out_credit[East]),
       .east_out_bubble(solo_out_bubble[East]),
+      .east_out_mark_req(solo_out_mark_req[East]),
+      .east_out_mark_ack(solo_out_mark_ack[East]),
       .west_in_valid(solo_in_valid[West]),
       .west_in_vc(solo_in_vc[West]),
       .west_in_flit(solo_in_flit[West]),
       .west_in_credit(solo_in_credit[West]),
       .west_in_bubble(solo_in_bubble[West]),
+      .west_in_mark_req(solo_in_mark_req[West]),
+      .west_in_mark_ack(solo_in_mark_ack[West]),
       .west_out_valid(solo_out_valid[West]),
       .west_out_vc(solo_out_vc[West]),
       .west_out_flit(solo_out_flit[West]),
       .west_out_credit(solo_out_credit[West]),
       .west_out_bubble(solo_out_bubble[West]),
+      .west_out_mark_req(solo_out_mark_req[West]),
+      .west_out_mark_ack(solo_out_mark_ack[West]),
       .north_in_valid(solo_in_valid[North]),
       .north_in_vc(solo_in_vc[North]),
       .north_in_flit(solo_in_flit[North]),
       .north_in_credit(solo_in_credit[North]),
       .north_in_bubble(solo_in_bubble[North]),
+      .north_in_mark_req(solo_in_mark_req[North]),
+      .north_in_mark_ack(solo_in_mark_ack[North]),
       .north_out_valid(solo_out_valid[North]),
       .north_out_vc(solo_out_vc[North]),
       .north_out_flit(solo_out_flit[North]),
       .north_out_credit(solo_out_credit[North]),
       .north_out_bubble(solo_out_bubble[North]),
+      .north_out_mark_req(solo_out_mark_req[North]),
+      .north_out_mark_ack(solo_out_mark_ack[North]),
       .south_in_valid(solo_in_valid[South]),
       .south_in_vc(solo_in_vc[South]),
       .south_in_flit(solo_in_flit[South]),
       .south_in_credit(solo_in_credit[South]),
       .south_in_bubble(solo_in_bubble[South]),
+      .south_in_mark_req(solo_in_mark_req[South]),
+      .south_in_mark_ack(solo_in_mark_ack[South]),
       .south_out_valid(solo_out_valid[South]),
       .south_out_vc(solo_out_vc[South]),
       .south_out_flit(solo_out_flit[South]),
       .south_out_credit(solo_out_credit[South]),
       .south_out_bubble(solo_out_bubble[South]),
+      .south_out_mark_req(solo_out_mark_req[South]),
+      .south_out_mark_ack(solo_out_mark_ack[South]),
       .inj_tvalid(solo_inj_tvalid),
       .inj_tready(solo_inj_tready),
       .inj_tdata(solo_inj_tdata),
@@ -344,11 +380,15 @@ module tb_mgmt;
       .tx_flit(peer_tx_flit[East]),
       .tx_credit(solo_in_credit[East]),
       .tx_bubble(solo_in_bubble[East]),
+      .tx_mark_req(solo_in_mark_req[East]),
+      .tx_mark_ack(solo_in_mark_ack[East]),
       .rx_valid(solo_out_valid[East]),
       .rx_vc(solo_out_vc[East]),
       .rx_flit(solo_out_flit[East]),
       .rx_credit(solo_out_credit[East]),
-      .rx_bubble(solo_out_bubble[East])
+      .rx_bubble(solo_out_bubble[East]),
+      .rx_mark_req(solo_out_mark_req[East]),
+      .rx_mark_ack(solo_out_mark_ack[East])
   );
 
   fa_tb_link_peer #(.Name("peer west"), .Seed(12)) peer_west (
@@ -359,11 +399,15 @@ module tb_mgmt;
       .tx_flit(peer_tx_flit[West]),
       .tx_credit(solo_in_credit[West]),
       .tx_bubble(solo_in_bubble[West]),
+      .tx_mark_req(solo_in_mark_req[West]),
+      .tx_mark_ack(solo_in_mark_ack[West]),
       .rx_valid(solo_out_valid[West]),
       .rx_vc(solo_out_vc[West]),
       .rx_flit(solo_out_flit[West]),
       .rx_credit(solo_out_credit[West]),
-      .rx_bubble(solo_out_bubble[West])
+      .rx_bubble(solo_out_bubble[West]),
+      .rx_mark_req(solo_out_mark_req[West]),
+      .rx_mark_ack(solo_out_mark_ack[West])
   );
 
   fa_tb_link_peer #(.Name("peer north"), .Seed(13)) peer_north (
@@ -374,11 +418,15 @@ module tb_mgmt;
       .tx_flit(peer_tx_flit[North]),
       .tx_credit(solo_in_credit[North]),
       .tx_bubble(solo_in_bubble[North]),
+      .tx_mark_req(solo_in_mark_req[North]),
+      .tx_mark_ack(solo_in_mark_ack[North]),
       .rx_valid(solo_out_valid[North]),
       .rx_vc(solo_out_vc[North]),
       .rx_flit(solo_out_flit[North]),
       .rx_credit(solo_out_credit[North]),
-      .rx_bubble(solo_out_bubble[North])
+      .rx_bubble(solo_out_bubble[North]),
+      .rx_mark_req(solo_out_mark_req[North]),
+      .rx_mark_ack(solo_out_mark_ack[North])
   );
 
   fa_tb_link_peer #(.Name("peer south"), .Seed(14)) peer_south (
@@ -389,11 +437,15 @@ module tb_mgmt;
       .tx_flit(peer_tx_flit[South]),
       .tx_credit(solo_in_credit[South]),
       .tx_bubble(solo_in_bubble[South]),
+      .tx_mark_req(solo_in_mark_req[South]),
+      .tx_mark_ack(solo_in_mark_ack[South]),
       .rx_valid(solo_out_valid[South]),
       .rx_vc(solo_out_vc[South]),
       .rx_flit(solo_out_flit[South]),
       .rx_credit(solo_out_credit[South]),
-      .rx_bubble(solo_out_bubble[South])
+      .rx_bubble(solo_out_bubble[South]),
+      .rx_mark_req(solo_out_mark_req[South]),
+      .rx_mark_ack(solo_out_mark_ack[South])
   );
 
   // Solo local port and credit monitors
@@ -485,6 +537,9 @@ module tb_mgmt;
       "first_cycle_access": test_first_cycle_access();
       "bubble_idle_ring": test_bubble_idle_ring();
       "long_credit_loop": test_long_credit_loop();
+      "mark_stale_ack": test_mark_stale_ack();
+      "mark_crossing_requests": test_mark_crossing_requests();
+      "vc2_long_links": test_vc2_long_links();
       default: fail("tb_mgmt", $sformatf("unknown test %s", test_name));
     endcase
 

@@ -736,7 +736,7 @@
   endtask
 
   task automatic test_vc2_one_credit();
-    int sizes[$] = '{8, 2, 3, 3, 2, 3};
+    int sizes[$] = '{8, 2, 3, 3, 2, 3, 7, 2, 1, 8};
     int only = -1;
     void'($value$plusargs("run=%d", only));
     for (int run = 0; run < sizes.size(); run += 2) begin
@@ -781,6 +781,7 @@
            "write from (3,0) over the idle x dateline not arrived after %0d cycles (%0d VC2 flits left (3,0) east)",
            cycle - start, vc2_sent_port[source][East]));
     check_torus(0, "bubble_idle_ring");
+    bubble_idle_sizes();
   endtask
 
   //--------------------------------------------------------------------------
@@ -926,4 +927,185 @@
   task automatic test_rejoin();
     reset_one(8, 2, 5, 1, 2, 2, 2, 4, 6, "rejoin 8x2");
     reset_one(3, 3, 2, 0, 2, 2, 0, 3, 4, "rejoin 3x3");
+  endtask
+
+  //--------------------------------------------------------------------------
+  // VC2 mark handoff
+  //--------------------------------------------------------------------------
+
+  // Remote write from the tile whose output holds a ring's mark to the next tile
+  // across the dateline, on an idle ring, seen at the target over APB
+  task automatic idle_ring_write(int source, int target, int word, string what);
+    logic [31:0] data;
+    logic [31:0] status;
+    logic [31:0] value = $urandom & 32'h1F1F1F1F;
+    longint start;
+    tile_write(target, word, 0);
+    remote_access(source, 0, tile_x[target], tile_y[target], word, value | 32'h80808080, data,
+                  status);
+    if (status !== StatusDone)
+      fail(tile_name(source), $sformatf("%s: posted write ends with status 0x%02h", what, status));
+    start = cycle;
+    do tile_read(target, word, data); while (data !== value && cycle - start < 5000);
+    if (data !== value)
+      fail(tile_name(target), $sformatf(
+           "%s: write from %s over the idle dateline not arrived after %0d cycles", what,
+           tile_name(source), cycle - start));
+  endtask
+
+  // Every ring of several sizes with 1 initial credit: the tile behind each
+  // dateline output, which holds that ring's mark, writes across it
+  task automatic bubble_idle_sizes();
+    int sizes[$] = '{2, 2, 3, 3, 8, 2, 7, 2, 1, 8, 2, 7};
+    for (int run = 0; run < sizes.size(); run += 2) begin
+      string what = $sformatf("bubble_idle_ring %0dx%0d", sizes[run], sizes[run+1]);
+      int word = RegTable + 'h30;
+      prepare_torus(sizes[run], sizes[run+1]);
+      set_all_credits(1);
+      bring_up();
+      for (int p = 0; p < NumTorus; p++) begin
+        int size = p < North ? width : height;
+        int source;
+        int target;
+        if (size < 2) continue;
+        // A ring of 2 sends everything east or north, the shorter way by its tie rule
+        if (size == 2 && (p == West || p == South)) continue;
+        case (p)
+          East: source = tile_of(width - 1, 0);
+          West: source = tile_of(0, 0);
+          North: source = tile_of(0, height - 1);
+          default: source = tile_of(0, 0);
+        endcase
+        target = neighbour_of[source][p];
+        idle_ring_write(source, target, word, $sformatf("%s %s", what, port_name(p)));
+        word++;
+      end
+      check_torus(0, what);
+    end
+  endtask
+
+  // Solo router at (3,0) of a 4x4 torus with 1 credit on east and west. Its east
+  // output is a dateline output and holds the mark of the eastward ring. The
+  // west peer stands for the upstream output and holds its acknowledgements.
+  task automatic mark_solo_setup();
+    solo_reset();
+    peer_east.arrivals.delete();
+    peer_west.arrivals.delete();
+    peer_west.mark_ack_hold = 1;
+    solo_write(RegPosition, 32'h0003);
+    solo_write(RegSize, 32'h0303);
+    solo_write(RegCredits, 32'h8811);
+    solo_write(RegPortEnable, 32'h3);
+    peer_east.start(1, 1, 1, 1);
+    peer_west.start(1, 1, 0, 0);
+    solo_write(RegCtrl, 1);
+    wait_cycles(5);
+  endtask
+
+  // A remote write from (3,0) to (1,0), which enters the eastward ring here
+  task automatic mark_solo_enter();
+    solo_write(RegRemoteDest, 32'h0001);
+    solo_write(RegRemoteAddr, RegTable + 'h31);
+    solo_write(RegRemoteWdata, 32'h8181_8181);
+    solo_write(RegRemoteCmd, 32'h1);
+    wait_cycles(20);
+  endtask
+
+  // Lets the west peer send one held acknowledgement
+  task automatic release_one_ack();
+    @(negedge clk);
+    peer_west.mark_ack_hold = 0;
+    while (peer_west.tx_mark_pending) @(posedge clk);
+    @(negedge clk);
+    peer_west.mark_ack_hold = 1;
+  endtask
+
+  // The mark leaves with a straight flit while the request is out and comes
+  // back with a bubble from downstream, as it can round a ring of 2. The held
+  // acknowledgement must then not clear it.
+  task automatic test_mark_stale_ack();
+    mark_solo_setup();
+    mark_solo_enter();
+    if (peer_west.tx_mark_requests != 1)
+      fail("solo", $sformatf("%0d mark requests upstream, expected 1", peer_west.tx_mark_requests));
+    if (peer_east.received[2] != 0) fail("solo", "entering flit left on the mark");
+
+    // A straight flit takes the mark, and the downstream peer returns it
+    peer_east.bubble_next = 1;
+    peer_west.send(2, make_mgmt(TypeWrite, 0, 0, RegRemoteWdata, 0, 32'h5A5A_0001));
+    wait_cycles(30);
+    if (peer_east.received[2] != 1)
+      fail("solo", $sformatf("%0d VC2 flits left east, expected the straight one only",
+                             peer_east.received[2]));
+    if (!peer_west.tx_mark) fail("solo", "no bubble upstream when the straight flit took the mark");
+
+    // The stale acknowledgement keeps the mark, so the router asks again
+    release_one_ack();
+    wait_cycles(30);
+    if (peer_east.received[2] != 1) fail("solo", "entering flit left on a stale acknowledgement");
+    if (peer_west.tx_mark_requests != 2)
+      fail("solo", $sformatf("%0d mark requests after the stale acknowledgement, expected 2",
+                             peer_west.tx_mark_requests));
+    peer_west.mark_ack_hold = 0;
+    wait_cycles(30);
+    if (peer_east.received[2] != 2)
+      fail("solo", $sformatf("%0d VC2 flits left east after the second acknowledgement, expected 2",
+                             peer_east.received[2]));
+    solo_settle();
+  endtask
+
+  // The downstream peer asks this output for a mark while the output's own
+  // request is out. It must be served at once, and the router's own request
+  // then no longer clears the mark.
+  task automatic test_mark_crossing_requests();
+    mark_solo_setup();
+    mark_solo_enter();
+    if (peer_west.tx_mark_requests != 1)
+      fail("solo", $sformatf("%0d mark requests upstream, expected 1", peer_west.tx_mark_requests));
+    peer_east.ask_mark();
+    wait_cycles(20);
+    if (peer_east.rx_mark_acks != 1)
+      fail("solo", "request from downstream not served while the output's own request is out");
+    if (peer_east.received[2] != 0) fail("solo", "entering flit left on the mark");
+    release_one_ack();
+    wait_cycles(30);
+    if (peer_east.received[2] != 0)
+      fail("solo", "entering flit left on the acknowledgement of a request made stale by serving");
+    if (peer_west.tx_mark_requests != 2)
+      fail("solo", $sformatf("%0d mark requests, expected 2", peer_west.tx_mark_requests));
+    peer_west.mark_ack_hold = 0;
+    wait_cycles(30);
+    if (peer_east.received[2] != 1)
+      fail("solo", $sformatf("%0d VC2 flits left east, expected 1", peer_east.received[2]));
+    solo_settle();
+  endtask
+
+  // Remote accesses from every tile with 1 credit and long links, so that
+  // requests and acknowledgements race the flits that move the marks
+  task automatic test_vc2_long_links();
+    int sizes[$] = '{8, 2, 3, 3, 2, 2};
+    int only = -1;
+    void'($value$plusargs("run=%d", only));
+    for (int run = 0; run < sizes.size(); run += 2) begin
+      int everyone[$];
+      string what = $sformatf("vc2_long_links %0dx%0d", sizes[run], sizes[run+1]);
+      if (only >= 0 && run != 2 * only) continue;
+      prepare_torus(sizes[run], sizes[run+1]);
+      set_all_credits(1);
+      for (int t = 0; t < tile_count; t++)
+        for (int p = 0; p < NumTorus; p++) begin
+          link_flit_delay[t][p] = pick(0, 40);
+          link_credit_delay[t][p] = pick(0, 40);
+        end
+      legal_trees(16);
+      random_spikes(0, 2, 3);
+      bring_up();
+      for (int t = 0; t < tile_count; t++) everyone.push_back(t);
+      fork
+        run_steps_all(0, 2);
+        remote_load(everyone, everyone, what);
+      join
+      check_torus(2, what);
+      $display("%s: %0d remote pairs done by cycle %0d", what, tile_count * tile_count, cycle);
+    end
   endtask

@@ -24,6 +24,10 @@ module tb_router;
   logic [63:0] out_flit[4];
   logic [2:0]  out_credit[4];
   logic        out_bubble[4];
+  logic        in_mark_req[4];
+  logic        in_mark_ack[4];
+  logic        out_mark_req[4];
+  logic        out_mark_ack[4];
 
   // Local port and APB
   logic        inj_tvalid;
@@ -53,41 +57,57 @@ module tb_router;
       .east_in_flit    (in_flit[East]),
       .east_in_credit  (in_credit[East]),
       .east_in_bubble  (in_bubble[East]),
+      .east_in_mark_req(in_mark_req[East]),
+      .east_in_mark_ack(in_mark_ack[East]),
       .east_out_valid  (out_valid[East]),
       .east_out_vc     (out_vc[East]),
       .east_out_flit   (out_flit[East]),
       .east_out_credit (out_credit[East]),
       .east_out_bubble (out_bubble[East]),
+      .east_out_mark_req(out_mark_req[East]),
+      .east_out_mark_ack(out_mark_ack[East]),
       .west_in_valid   (in_valid[West]),
       .west_in_vc      (in_vc[West]),
       .west_in_flit    (in_flit[West]),
       .west_in_credit  (in_credit[West]),
       .west_in_bubble  (in_bubble[West]),
+      .west_in_mark_req(in_mark_req[West]),
+      .west_in_mark_ack(in_mark_ack[West]),
       .west_out_valid  (out_valid[West]),
       .west_out_vc     (out_vc[West]),
       .west_out_flit   (out_flit[West]),
       .west_out_credit (out_credit[West]),
       .west_out_bubble (out_bubble[West]),
+      .west_out_mark_req(out_mark_req[West]),
+      .west_out_mark_ack(out_mark_ack[West]),
       .north_in_valid  (in_valid[North]),
       .north_in_vc     (in_vc[North]),
       .north_in_flit   (in_flit[North]),
       .north_in_credit (in_credit[North]),
       .north_in_bubble (in_bubble[North]),
+      .north_in_mark_req(in_mark_req[North]),
+      .north_in_mark_ack(in_mark_ack[North]),
       .north_out_valid (out_valid[North]),
       .north_out_vc    (out_vc[North]),
       .north_out_flit  (out_flit[North]),
       .north_out_credit(out_credit[North]),
       .north_out_bubble(out_bubble[North]),
+      .north_out_mark_req(out_mark_req[North]),
+      .north_out_mark_ack(out_mark_ack[North]),
       .south_in_valid  (in_valid[South]),
       .south_in_vc     (in_vc[South]),
       .south_in_flit   (in_flit[South]),
       .south_in_credit (in_credit[South]),
       .south_in_bubble (in_bubble[South]),
+      .south_in_mark_req(in_mark_req[South]),
+      .south_in_mark_ack(in_mark_ack[South]),
       .south_out_valid (out_valid[South]),
       .south_out_vc    (out_vc[South]),
       .south_out_flit  (out_flit[South]),
       .south_out_credit(out_credit[South]),
       .south_out_bubble(out_bubble[South]),
+      .south_out_mark_req(out_mark_req[South]),
+      .south_out_mark_ack(out_mark_ack[South]),
       .inj_tvalid      (inj_tvalid),
       .inj_tready      (inj_tready),
       .inj_tdata       (inj_tdata),
@@ -152,11 +172,15 @@ module tb_router;
         .tx_flit  (in_flit[p]),
         .tx_credit(in_credit[p]),
         .tx_bubble(in_bubble[p]),
+        .tx_mark_req(in_mark_req[p]),
+        .tx_mark_ack(in_mark_ack[p]),
         .rx_valid (out_valid[p]),
         .rx_vc    (out_vc[p]),
         .rx_flit  (out_flit[p]),
         .rx_credit(out_credit[p]),
-        .rx_bubble(out_bubble[p])
+        .rx_bubble(out_bubble[p]),
+        .rx_mark_req(out_mark_req[p]),
+        .rx_mark_ack(out_mark_ack[p])
     );
 
     always @(posedge clk)

@@ -32,6 +32,10 @@ module fa_tb_torus_tile (
   logic [63:0] out_flit[4];
   logic [2:0] out_credit[4];
   logic out_bubble[4];
+  logic in_mark_req[4];
+  logic in_mark_ack[4];
+  logic out_mark_req[4];
+  logic out_mark_ack[4];
   logic inj_tvalid;
   logic inj_tready;
   logic [63:0] inj_tdata;
@@ -65,6 +69,8 @@ module fa_tb_torus_tile (
       in_flit[p] = tb_torus.link_flit[tb_torus.neighbour_of[index][p]][p^1];
       out_credit[p] = tb_torus.out_credit[index][p];
       out_bubble[p] = tb_torus.out_bubble[index][p];
+      in_mark_ack[p] = tb_torus.link_mark_ack[tb_torus.neighbour_of[index][p]][p^1];
+      out_mark_req[p] = tb_torus.out_mark_req[index][p];
     end
   end
 
@@ -75,6 +81,8 @@ module fa_tb_torus_tile (
       tb_torus.out_flit[index][p] = out_flit[p];
       tb_torus.in_credit[index][p] = in_credit[p];
       tb_torus.in_bubble[index][p] = in_bubble[p];
+      tb_torus.in_mark_req[index][p] = in_mark_req[p];
+      tb_torus.out_mark_ack[index][p] = out_mark_ack[p];
     end
   end
 
@@ -86,41 +94,57 @@ module fa_tb_torus_tile (
       .east_in_flit(in_flit[0]),
       .east_in_credit(in_credit[0]),
       .east_in_bubble(in_bubble[0]),
+      .east_in_mark_req(in_mark_req[0]),
+      .east_in_mark_ack(in_mark_ack[0]),
       .east_out_valid(out_valid[0]),
       .east_out_vc(out_vc[0]),
       .east_out_flit(out_flit[0]),
       .east_out_credit(out_credit[0]),
       .east_out_bubble(out_bubble[0]),
+      .east_out_mark_req(out_mark_req[0]),
+      .east_out_mark_ack(out_mark_ack[0]),
       .west_in_valid(in_valid[1]),
       .west_in_vc(in_vc[1]),
       .west_in_flit(in_flit[1]),
       .west_in_credit(in_credit[1]),
       .west_in_bubble(in_bubble[1]),
+      .west_in_mark_req(in_mark_req[1]),
+      .west_in_mark_ack(in_mark_ack[1]),
       .west_out_valid(out_valid[1]),
       .west_out_vc(out_vc[1]),
       .west_out_flit(out_flit[1]),
       .west_out_credit(out_credit[1]),
       .west_out_bubble(out_bubble[1]),
+      .west_out_mark_req(out_mark_req[1]),
+      .west_out_mark_ack(out_mark_ack[1]),
       .north_in_valid(in_valid[2]),
       .north_in_vc(in_vc[2]),
       .north_in_flit(in_flit[2]),
       .north_in_credit(in_credit[2]),
       .north_in_bubble(in_bubble[2]),
+      .north_in_mark_req(in_mark_req[2]),
+      .north_in_mark_ack(in_mark_ack[2]),
       .north_out_valid(out_valid[2]),
       .north_out_vc(out_vc[2]),
       .north_out_flit(out_flit[2]),
       .north_out_credit(out_credit[2]),
       .north_out_bubble(out_bubble[2]),
+      .north_out_mark_req(out_mark_req[2]),
+      .north_out_mark_ack(out_mark_ack[2]),
       .south_in_valid(in_valid[3]),
       .south_in_vc(in_vc[3]),
       .south_in_flit(in_flit[3]),
       .south_in_credit(in_credit[3]),
       .south_in_bubble(in_bubble[3]),
+      .south_in_mark_req(in_mark_req[3]),
+      .south_in_mark_ack(in_mark_ack[3]),
       .south_out_valid(out_valid[3]),
       .south_out_vc(out_vc[3]),
       .south_out_flit(out_flit[3]),
       .south_out_credit(out_credit[3]),
       .south_out_bubble(out_bubble[3]),
+      .south_out_mark_req(out_mark_req[3]),
+      .south_out_mark_ack(out_mark_ack[3]),
       .inj_tvalid(inj_tvalid),
       .inj_tready(inj_tready),
       .inj_tdata(inj_tdata),

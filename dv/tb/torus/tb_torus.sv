@@ -70,6 +70,10 @@ module tb_torus;
   logic link_valid[MaxTiles][4];
   logic [1:0] link_vc[MaxTiles][4];
   logic [63:0] link_flit[MaxTiles][4];
+  logic out_mark_req[MaxTiles][4];
+  logic out_mark_ack[MaxTiles][4];
+  logic in_mark_req[MaxTiles][4];
+  logic link_mark_ack[MaxTiles][4];
 
   // Commands to the tile agents, numbered as in the tile
   typedef enum int {

@@ -282,7 +282,7 @@ clears its mark and the write leaves on the now ordinary credit. Tile 1 holds
 the mark until it needs to enter the ring itself.
 
 The handoff was model-checked before it was built (``make model``, model
-``vc2_bubble``) on rings of 2 and 3 with one credit per link, links of any
+``vc2_bubble``) on rings of 2 and 3 with one slot per credit, links of any
 delay, straight, entering and leaving flits, and disable and enable of the
 ring. The model checks that the ring always holds a mark or a bubble in flight,
 that a mark sits only on a non-zero counter, that at most one request is out
@@ -297,8 +297,10 @@ ask each other would wait forever. The rules above avoid all three. They can
 leave a ring with more than one mark for a while, which is safe, and a request
 that reaches an output holding a mark removes one.
 
-The model covers one credit per link only, and a cycle of the RTL in which
-several of its events coincide is checked as one order of those events.
+The model covers one credit per link, and two on the ring of 2 (two credits on
+the ring of 3 do not finish in five minutes). A cycle of the RTL in which several
+of its events coincide is checked as one order of those events, and a disable
+and enable of the ring is taken as one step with VC2 empty.
 Verification of the RTL relies on these rules holding at every output: a mark
 only on a non-zero VC2 counter, an acknowledgement only while a request is out,
 and at most one request out per link.

@@ -72,6 +72,9 @@ vc2_variant() {
   check "vc2_bubble_$1" "$build/vc2_bubble_$1.m" "$3"
 }
 
+# Two credits per link on the ring of 2 (the ring of 3 takes too long with two)
+vc2_variant credits2 's/^  Credits: 1;/  Credits: 2;/; s/^  QueueLength: 2;/  QueueLength: 3;/; s/^  RunRing3: true;/  RunRing3: false;/' ""
+
 # No handoff: the output holding the mark as its only credit never lets a flit
 # enter while the ring is idle
 vc2_variant no_handoff 's/^  Handoff: true;/  Handoff: false;/' "deadlock"

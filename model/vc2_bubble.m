@@ -5,10 +5,11 @@
 -- Each link direction is a FIFO of any delay. A drain phase stops new traffic,
 -- and every drain must be able to finish, so an entering flit that can never
 -- enter fails the liveness property.
--- Cut down to run in minutes: rings of 2 and 3, one credit per link and one slot
--- per input, at most one flit waiting to enter per tile, and a flit in the ring
--- chooses freely whether it continues or leaves. A cycle of the RTL where several
--- of these events coincide is checked as one of their orders.
+-- Cut down to run in minutes: rings of 2 and 3, one credit per link (two on the
+-- ring of 2 as a variant) and as many slots as credits, at most one flit waiting
+-- to enter per tile, and a flit in the ring chooses freely whether it continues
+-- or leaves. A cycle of the RTL where several of these events coincide is
+-- checked as one of their orders.
 
 const
   -- configurations to check

@@ -154,8 +154,9 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
      - With one initial credit, remote accesses hang on the 8 by 2 torus of
        ``mgmt.vc2_one_credit``. Its y rings have two tiles, and a management
        flit never goes straight on in a ring of 2 or 3, because the shorter way
-       round is one hop. Every access from row 1 to row 0 turns north at a tile
-       whose north output holds the mark, so the mark never moves. The ring of
+       round is one hop. Every management flit from row 1 to row 0 enters a
+       column ring at a tile of row 1, whose north output holds that ring's
+       mark as its only credit, and the mark never moves. The ring of
        8 is not needed for the hang. With the handoff the same runs pass, so
        no second fault shows there.
      - Deadlock

@@ -156,13 +156,15 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
        flit never goes straight on in a ring of 2 or 3, because the shorter way
        round is one hop. Every management flit from row 1 to row 0 enters a
        column ring at a tile of row 1, whose north output holds that ring's
-       mark as its only credit, and the mark never moves. The ring of
-       8 is not needed for the hang. With the handoff the same runs pass, so
-       no second fault shows there.
+       mark as its only credit, and the mark never moves. On a ring of 8 alone
+       (8 by 1) the same rules hang at the end of the load, when the last
+       response must enter the ring at the tile that holds the mark and no
+       straight flit is left to move it. Both are S1, and no second fault was
+       seen. With the handoff the runs of the test pass.
      - Deadlock
      - The handoff of S1, which moves the mark without straight traffic.
-     - ``mgmt.vc2_one_credit`` (8x2, 3x3, 2x3, 7x2, 1x8),
-       ``mgmt.vc2_long_links``
+     - ``mgmt.vc2_one_credit`` (8x2, 3x3, 2x3, 7x2, and 1x8 for a ring of 8
+       alone), ``mgmt.vc2_long_links``
    * - S9
      - A mark handoff in which the acknowledgement always clears the mark. In
        a ring of 2, a straight flit takes the requester's mark while the

@@ -108,7 +108,7 @@ COVER_BENCHES := router
 coverage: test
 	@dv/coverage/report.sh $(BUILD)/coverage $(RESULTS) "$(COVER_BENCHES)"
 
-# Murphi models of the flush protocol (outside CI)
+# Murphi models of the flush protocol and of VC2 flow control (outside CI)
 model:
 	@command -v rumur > /dev/null || { apt-get update && apt-get install -y rumur; }
 	@model/run_models.sh $(BUILD)/model

@@ -12,6 +12,7 @@
 
 struct router {
     unsigned char enables;
+    unsigned char down;
     unsigned char *table;
     long long errors[FA_REF_CLASSES];
 };
@@ -43,7 +44,11 @@ struct hop_item {
     int port;
     int vc;
     int links;
+    int branches;
 };
+
+/* A remaining branch mask of -1 marks a copy that arrives and is routed in full */
+#define UNROUTED (-1)
 
 static int width;
 static int height;
@@ -92,6 +97,15 @@ static struct router *router_at(int x, int y)
     if (x < 0 || x >= width || y < 0 || y >= height)
         fail("router (%d,%d) is outside the %dx%d torus", x, y, width, height);
     return &routers[y * width + x];
+}
+
+/* Counts move in both directions when a copy's route is taken back */
+static void count_error(struct router *router, int cls, int sign)
+{
+    router->errors[cls] += sign;
+    if (router->errors[cls] < 0)
+        fail("error class %d at (%d,%d) taken back below zero", cls,
+             (int)(router - routers) % width, (int)(router - routers) / width);
 }
 
 /* Torus geometry */
@@ -428,7 +442,7 @@ void fa_ref_set_entry(int x, int y, int tree, int mask)
 }
 
 /* Spike routing */
-int fa_ref_hop(int x, int y, int in_port, int in_vc, int tree, int *vc1_mask)
+static int hop(int x, int y, int in_port, int in_vc, int tree, int *vc1_mask, int sign)
 {
     struct router *router = router_at(x, y);
     int entry;
@@ -447,7 +461,7 @@ int fa_ref_hop(int x, int y, int in_port, int in_vc, int tree, int *vc1_mask)
 
     /* Dead input drops before the table lookup */
     if (in_port != FA_REF_LOCAL && !input_live(x, y, in_port, in_vc)) {
-        router->errors[FA_REF_DEAD_CHANNEL]++;
+        count_error(router, FA_REF_DEAD_CHANNEL, sign);
         return 0;
     }
 
@@ -463,7 +477,7 @@ int fa_ref_hop(int x, int y, int in_port, int in_vc, int tree, int *vc1_mask)
             continue;
         removed = branch_rule(x, y, in_port, in_vc, port, &out_vc);
         if (removed >= 0) {
-            router->errors[removed]++;
+            count_error(router, removed, sign);
             continue;
         }
         out_mask |= 1 << port;
@@ -471,20 +485,150 @@ int fa_ref_hop(int x, int y, int in_port, int in_vc, int tree, int *vc1_mask)
     }
 
     if (out_mask == 0)
-        router->errors[FA_REF_NO_BRANCH]++;
+        count_error(router, FA_REF_NO_BRANCH, sign);
     if (vc1_mask != NULL)
         *vc1_mask = vc1;
     return out_mask;
 }
 
-void fa_ref_inject(int x, int y, int step, long long flit)
+int fa_ref_hop(int x, int y, int in_port, int in_vc, int tree, int *vc1_mask)
 {
-    uint64_t stamped = (uint64_t)flit;
+    return hop(x, y, in_port, in_vc, tree, vc1_mask, 1);
+}
+
+/* Removes an expected delivery that a route taken back had added */
+static void drop_expect(int tile, int step, uint64_t flit)
+{
+    struct expect *entry = find_expect(tile, step, flit);
+
+    if (entry == NULL)
+        fail("no delivery of 0x%016llx in step %d at (%d,%d) is left to take back",
+             (unsigned long long)flit, step, tile % width, tile / width);
+    entry->group->outstanding--;
+    if (--entry->count == 0)
+        remove_expect(entry);
+}
+
+/* Remaining branches of a copy already routed at (x,y). A copy whose input
+ * has been disabled is discarded: its branches toward disabled ports count as
+ * removed waiting branches, and the others are lost without a count. */
+static int route_remaining(const struct hop_item *item, int sign, uint64_t flit, int step,
+                           struct hop_item *next, int *next_count)
+{
+    struct router *router = router_at(item->x, item->y);
+    int discarded = item->port != FA_REF_LOCAL && !port_enabled(item->x, item->y, item->port);
+    int deliveries = 0;
+    int port;
+
+    *next_count = 0;
+    if (item->branches & ~0x1F)
+        fail("branch mask 0x%x at (%d,%d) is not a 5-bit mask", item->branches, item->x, item->y);
+    for (port = 0; port <= FA_REF_LOCAL; port++) {
+        int out_vc;
+
+        if (!((item->branches >> port) & 1))
+            continue;
+        if (port == FA_REF_LOCAL) {
+            if (!discarded) {
+                if (sign > 0)
+                    add_expect(item->y * width + item->x, step, flit);
+                else
+                    drop_expect(item->y * width + item->x, step, flit);
+                deliveries++;
+            }
+            continue;
+        }
+        if (branch_rule(item->x, item->y, item->port, item->vc, port, &out_vc) == FA_REF_TURN)
+            fail("branch %d of a copy from port %d VC %d at (%d,%d) breaks a turn rule", port,
+                 item->port, item->vc, item->x, item->y);
+        if (!port_enabled(item->x, item->y, port)) {
+            count_error(router, FA_REF_DISABLED_BRANCH, sign);
+            continue;
+        }
+        if (discarded)
+            continue;
+        neighbour(item->x, item->y, port, &next[*next_count].x, &next[*next_count].y);
+        next[*next_count].port = opposite(port);
+        next[*next_count].vc = out_vc;
+        next[*next_count].links = item->links + 1;
+        next[*next_count].branches = UNROUTED;
+        (*next_count)++;
+    }
+    return deliveries;
+}
+
+/* Walks a copy of a spike from one place onward, adding (sign 1) or taking
+ * back (sign -1) its expected deliveries and route-stage error counts under
+ * the current port enables. Returns the number of deliveries. */
+static int walk(const struct hop_item *start, int step, uint64_t flit, int sign)
+{
     int hop_limit = 2 * (width + height);
+    int tree = (int)((flit >> 48) & 0xFFF);
     struct hop_item *stack;
     size_t stack_size = 64;
     size_t depth;
-    int tree;
+    int deliveries = 0;
+
+    stack = (struct hop_item *)allocate(stack_size, sizeof *stack);
+    stack[0] = *start;
+    depth = 1;
+
+    while (depth > 0) {
+        struct hop_item item = stack[--depth];
+        struct hop_item next[FA_REF_LOCAL];
+        int next_count = 0;
+        int index;
+
+        if (routers[item.y * width + item.x].down)
+            continue;
+
+        if (item.branches == UNROUTED) {
+            int vc1;
+            int out_mask = hop(item.x, item.y, item.port, item.vc, tree, &vc1, sign);
+            int port;
+
+            if (out_mask & (1 << FA_REF_LOCAL)) {
+                if (sign > 0)
+                    add_expect(item.y * width + item.x, step, flit);
+                else
+                    drop_expect(item.y * width + item.x, step, flit);
+                deliveries++;
+            }
+            for (port = 0; port < FA_REF_LOCAL; port++) {
+                if (!((out_mask >> port) & 1))
+                    continue;
+                neighbour(item.x, item.y, port, &next[next_count].x, &next[next_count].y);
+                next[next_count].port = opposite(port);
+                next[next_count].vc = (vc1 >> port) & 1;
+                next[next_count].links = item.links + 1;
+                next[next_count].branches = UNROUTED;
+                next_count++;
+            }
+        } else {
+            deliveries += route_remaining(&item, sign, flit, step, next, &next_count);
+        }
+
+        for (index = 0; index < next_count; index++) {
+            if (next[index].links > hop_limit)
+                fail("tree %d from (%d,%d) exceeds %d links", tree, (int)((flit >> 40) & 0xFF),
+                     (int)((flit >> 32) & 0xFF), hop_limit);
+            if (depth == stack_size) {
+                stack_size *= 2;
+                stack = (struct hop_item *)realloc(stack, stack_size * sizeof *stack);
+                if (stack == NULL)
+                    fail("out of memory");
+            }
+            stack[depth++] = next[index];
+        }
+    }
+    free(stack);
+    return deliveries;
+}
+
+void fa_ref_inject(int x, int y, int step, long long flit)
+{
+    uint64_t stamped = (uint64_t)flit;
+    struct hop_item start;
 
     router_at(x, y);
     if ((stamped >> 61) != TYPE_SPIKE)
@@ -492,46 +636,57 @@ void fa_ref_inject(int x, int y, int step, long long flit)
 
     stamped &= ~(0xFFFFULL << 32);
     stamped |= ((uint64_t)x << 40) | ((uint64_t)y << 32);
-    tree = (int)((stamped >> 48) & 0xFFF);
 
-    stack = (struct hop_item *)allocate(stack_size, sizeof *stack);
-    stack[0].x = x;
-    stack[0].y = y;
-    stack[0].port = FA_REF_LOCAL;
-    stack[0].vc = 0;
-    stack[0].links = 0;
-    depth = 1;
+    start.x = x;
+    start.y = y;
+    start.port = FA_REF_LOCAL;
+    start.vc = 0;
+    start.links = 0;
+    start.branches = UNROUTED;
+    walk(&start, step, stamped, 1);
+}
 
-    while (depth > 0) {
-        struct hop_item item = stack[--depth];
-        int vc1;
-        int out_mask = fa_ref_hop(item.x, item.y, item.port, item.vc, tree, &vc1);
-        int port;
+/* Copies caught by a port change or a router reset */
+static int copy_walk(int x, int y, int in_port, int in_vc, int branches, int step,
+                     long long flit, int sign)
+{
+    struct hop_item start;
 
-        if (out_mask & (1 << FA_REF_LOCAL))
-            add_expect(item.y * width + item.x, step, stamped);
+    router_at(x, y);
+    if (((uint64_t)flit >> 61) != TYPE_SPIKE)
+        fail("flit 0x%016llx at (%d,%d) is not a spike", (unsigned long long)flit, x, y);
+    if (in_port < 0 || in_port > FA_REF_LOCAL || in_vc < 0 || in_vc > 1)
+        fail("a copy cannot arrive on port %d VC %d at (%d,%d)", in_port, in_vc, x, y);
+    if (branches < UNROUTED || branches > 0x1F)
+        fail("branch mask %d at (%d,%d) is neither -1 nor a 5-bit mask", branches, x, y);
+    start.x = x;
+    start.y = y;
+    start.port = in_port;
+    start.vc = in_vc;
+    start.links = 0;
+    start.branches = branches;
+    return walk(&start, step, (uint64_t)flit, sign);
+}
 
-        for (port = 0; port < FA_REF_LOCAL; port++) {
-            struct hop_item next;
+int fa_ref_withdraw(int x, int y, int in_port, int in_vc, int branches, int step, long long flit)
+{
+    return copy_walk(x, y, in_port, in_vc, branches, step, flit, -1);
+}
 
-            if (!((out_mask >> port) & 1))
-                continue;
-            if (item.links + 1 > hop_limit)
-                fail("tree %d from (%d,%d) exceeds %d links", tree, x, y, hop_limit);
-            neighbour(item.x, item.y, port, &next.x, &next.y);
-            next.port = opposite(port);
-            next.vc = (vc1 >> port) & 1;
-            next.links = item.links + 1;
-            if (depth == stack_size) {
-                stack_size *= 2;
-                stack = (struct hop_item *)realloc(stack, stack_size * sizeof *stack);
-                if (stack == NULL)
-                    fail("out of memory");
-            }
-            stack[depth++] = next;
-        }
-    }
-    free(stack);
+int fa_ref_resume(int x, int y, int in_port, int in_vc, int branches, int step, long long flit)
+{
+    return copy_walk(x, y, in_port, in_vc, branches, step, flit, 1);
+}
+
+void fa_ref_set_down(int x, int y, int down)
+{
+    struct router *router = router_at(x, y);
+    int cls;
+
+    if (down && !router->down)
+        for (cls = 0; cls < FA_REF_CLASSES; cls++)
+            router->errors[cls] = 0;
+    router->down = (unsigned char)(down != 0);
 }
 
 /* Deliveries */

@@ -38,6 +38,15 @@ int fa_ref_deliver(int x, int y, int step, long long flit);
 int fa_ref_release(int x, int y, int step);
 int fa_ref_pending(int x, int y, int step);
 
+/* Copies caught by a port change or a router reset. A copy of a stamped
+ * spike sits at (x,y), arrived on in_port and in_vc, with the branches it has
+ * not yet sent (bit 4 local), or -1 when it has not been routed there yet.
+ * Withdraw takes back what the rest of its route adds under the current port
+ * enables, resume adds it. Both return the number of deliveries. */
+int fa_ref_withdraw(int x, int y, int in_port, int in_vc, int branches, int step, long long flit);
+int fa_ref_resume(int x, int y, int in_port, int in_vc, int branches, int step, long long flit);
+void fa_ref_set_down(int x, int y, int down);
+
 /* Error counts */
 long long fa_ref_errors(int x, int y, int cls);
 void fa_ref_add_errors(int x, int y, int cls, int count);

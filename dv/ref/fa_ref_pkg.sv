@@ -17,6 +17,15 @@ package fa_ref_pkg;
   import "DPI-C" function int fa_ref_release(input int x, input int y, input int step);
   import "DPI-C" function int fa_ref_pending(input int x, input int y, input int step);
 
+  // Copies caught by a port change or a router reset
+  import "DPI-C" function int fa_ref_withdraw(input int x, input int y, input int in_port,
+                                              input int in_vc, input int branches,
+                                              input int step, input longint flit);
+  import "DPI-C" function int fa_ref_resume(input int x, input int y, input int in_port,
+                                            input int in_vc, input int branches, input int step,
+                                            input longint flit);
+  import "DPI-C" function void fa_ref_set_down(input int x, input int y, input int down);
+
   // Error counts
   import "DPI-C" function longint fa_ref_errors(input int x, input int y, input int cls);
   import "DPI-C" function void fa_ref_add_errors(input int x, input int y, input int cls,

@@ -308,6 +308,90 @@ static void test_longest_path(void)
     CHECK_EQUAL(fa_ref_longest_token_path(), 14);
 }
 
+/* Copies of tree 5 caught in mid-route by a port change or a router reset */
+static void test_caught_copies(void)
+{
+    long long flit = stamp(spike(5, 0x77), 2, 1);
+    int status = 0;
+    pid_t child;
+
+    puts("copies taken back and resumed");
+    fa_ref_reset(4, 4);
+    write_tree_five();
+    fa_ref_inject(2, 1, 2, spike(5, 0x77));
+    CHECK_EQUAL(torus_pending(4, 4, 2), 7);
+
+    /* (3,1) has ejected; east and north wait. They feed five tiles and the turn at (3,2). */
+    CHECK_EQUAL(fa_ref_withdraw(3, 1, 1, 0, E | N, 2, flit), 5);
+    CHECK_EQUAL(torus_pending(4, 4, 2), 2);
+    CHECK_EQUAL(torus_errors(4, 4, 0), 0);
+    CHECK_EQUAL(fa_ref_resume(3, 1, 1, 0, E | N, 2, flit), 5);
+    CHECK_EQUAL(torus_pending(4, 4, 2), 7);
+    CHECK_EQUAL(fa_ref_errors(3, 2, 0), 1);
+
+    /* (0,1) in reset: the east branch of (3,1) ends there, and reset clears its counts */
+    fa_ref_add_errors(0, 1, 5, 2);
+    CHECK_EQUAL(fa_ref_withdraw(3, 1, 1, 0, E, 2, flit), 2);
+    fa_ref_set_down(0, 1, 1);
+    CHECK_EQUAL(fa_ref_errors(0, 1, 5), 0);
+    CHECK_EQUAL(fa_ref_resume(3, 1, 1, 0, E, 2, flit), 0);
+    CHECK_EQUAL(fa_ref_pending(0, 2, 2), 0);
+
+    /* Back up with every port disabled: a copy on the way there is a dead arrival */
+    fa_ref_set_down(0, 1, 0);
+    fa_ref_set_port_enable(0, 1, 0);
+    CHECK_EQUAL(fa_ref_resume(0, 1, 1, 1, -1, 2, flit), 0);
+    CHECK_EQUAL(fa_ref_errors(0, 1, 5), 1);
+    CHECK_EQUAL(fa_ref_withdraw(0, 1, 1, 1, -1, 2, flit), 0);
+    CHECK_EQUAL(fa_ref_errors(0, 1, 5), 0);
+
+    /* North of (3,1) disabled while the branch waits: counted there, nothing beyond */
+    CHECK_EQUAL(fa_ref_withdraw(3, 1, 1, 0, N, 2, flit), 3);
+    fa_ref_set_port_enable(3, 1, E | W | S);
+    CHECK_EQUAL(fa_ref_resume(3, 1, 1, 0, N, 2, flit), 0);
+    CHECK_EQUAL(fa_ref_errors(3, 1, 1), 1);
+    CHECK_EQUAL(fa_ref_errors(3, 2, 0), 0);
+    CHECK_EQUAL(torus_pending(4, 4, 2), 2);
+
+    /* A copy held in a disabled input is discarded whole */
+    fa_ref_reset(4, 4);
+    write_tree_five();
+    fa_ref_inject(2, 1, 3, spike(5, 0x77));
+    CHECK_EQUAL(fa_ref_withdraw(0, 1, 1, 1, N | L, 3, flit), 2);
+    fa_ref_set_port_enable(0, 1, E | N | S);
+    CHECK_EQUAL(fa_ref_resume(0, 1, 1, 1, N | L, 3, flit), 0);
+    CHECK_EQUAL(torus_errors(4, 4, 1), 0);
+    CHECK_EQUAL(fa_ref_withdraw(0, 1, 1, 1, N | L, 3, flit), 0);
+
+    /* Its branch toward a port disabled with it counts as a removed waiting branch */
+    fa_ref_set_port_enable(0, 1, E | S);
+    CHECK_EQUAL(fa_ref_resume(0, 1, 1, 1, N | L, 3, flit), 0);
+    CHECK_EQUAL(fa_ref_errors(0, 1, 1), 1);
+    CHECK_EQUAL(torus_pending(4, 4, 3), 5);
+
+    /* An arrival that was never routed, at (3,2) from the south */
+    CHECK_EQUAL(fa_ref_withdraw(3, 2, 3, 0, -1, 3, flit), 3);
+    CHECK_EQUAL(fa_ref_errors(3, 2, 0), 0);
+    CHECK_EQUAL(fa_ref_resume(3, 2, 3, 0, -1, 3, flit), 3);
+    CHECK_EQUAL(fa_ref_errors(3, 2, 0), 1);
+
+    /* Taking back a delivery that was never expected aborts */
+    fflush(stdout);
+    child = fork();
+    if (child == 0) {
+        if (freopen("/dev/null", "w", stderr) == NULL)
+            _exit(2);
+        fa_ref_withdraw(0, 2, 3, 0, L, 3, flit);
+        _exit(0);
+    }
+    checks++;
+    if (child < 0 || waitpid(child, &status, 0) != child || !WIFSIGNALED(status)
+        || WTERMSIG(status) != SIGABRT) {
+        failures++;
+        puts("  taking back a delivery that was never expected did not abort");
+    }
+}
+
 /* The model must abort on a read of an unwritten entry. */
 static void test_unwritten_entry(void)
 {
@@ -342,6 +426,7 @@ int main(void)
     test_management();
     test_longest_path();
     test_unwritten_entry();
+    test_caught_copies();
 
     if (failures == 0) {
         printf("SELFTEST PASSED (%d checks)\n", checks);

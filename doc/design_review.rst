@@ -147,3 +147,15 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
        enabled ports. No hardware change.
      - ``make model`` (its variant without one tile must fail the two-step
        invariant)
+   * - S8
+     - A router is reset while spikes and credits are on all four of its links
+       in both directions. The specification said what the router loses, but
+       not what its neighbours count when they disable their ports, whether a
+       branch of a flit discarded from a disabled input is counted, or how the
+       step of the reset ends, so a test could not tell a lost spike from a
+       legal loss.
+     - Data loss
+     - The rules are added to "Reset of one router". The reference model takes
+       back the rest of the route of every copy lost by them.
+     - ``torus.reset_in_flight`` (4x4), ``torus.reset_in_flight_ring2`` (2x1
+       and 2x2)

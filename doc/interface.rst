@@ -723,6 +723,30 @@ neighbours see its link outputs and credit returns go low. To bring it back:
    outputs give each ring exactly one critical bubble again.
 #. The cores resume with step t+1.
 
+A reset in mid-traffic looks like this to the neighbours. Every flit that the
+router has taken into a slot is lost without a count, including the spikes in
+its ejection queue, and so is every flit that arrives while ``rst_n`` is low.
+From the first cycle after the reset its ports are disabled, so an arriving
+flit is dropped and counted there (``DEAD_CHANNEL``) and a credit pulse is
+ignored.
+
+A neighbour goes on sending while its output toward the router has credits.
+The credits of the lost flits never return, so that output stops, and spikes
+with a branch to it wait in their slots while their other branches leave as
+usual. The flush tokens of that output wait as well, so no tile that depends
+on it can release the step in which the reset happened.
+
+That step, step t, ends as follows. The cores stop after their token of step
+t, and the routers of the rings disable their ports as in step 2. Each router
+counts every branch that waits for a port it disables (``DISABLED_BRANCH``),
+also when the branch belongs to a flit held in the input of another port
+disabled by the same write. A flit held in the input of a disabled port is
+discarded with all its branches, and its branches toward ports that stay
+enabled are not counted. The channels of the disabled ports are no longer
+live, so every tile except the reset one then releases step t with every spike
+of step t that these rules do not remove. That release is the common release
+of step 1, and the reset router rejoins at step t+1.
+
 Conflicts
 ---------
 

@@ -1246,6 +1246,8 @@ module tb_torus;
     end
   end
 
+`include "tb_torus_reset.svh"
+
   // Main
   initial begin
     longint limit;
@@ -1288,6 +1290,8 @@ module tb_torus;
       "release_latency": env.test_release_latency();
       "long_links": env.test_long_links();
       "misprogrammed_trees": env.test_misprogrammed_trees();
+      "reset_in_flight": flight.run("reset_in_flight", 4, 4, 3, 0);
+      "reset_in_flight_ring2": flight.run_ring2();
       default: fail("tb_torus", $sformatf("unknown test %s", test_name));
     endcase
 

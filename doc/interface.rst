@@ -723,12 +723,14 @@ neighbours see its link outputs and credit returns go low. To bring it back:
    outputs give each ring exactly one critical bubble again.
 #. The cores resume with step t+1.
 
-A reset in mid-traffic looks like this to the neighbours. Every flit that the
-router has taken into a slot is lost without a count, including the spikes in
-its ejection queue, and so is every flit that arrives while ``rst_n`` is low.
-From the first cycle after the reset its ports are disabled, so an arriving
-flit is dropped and counted there (``DEAD_CHANNEL``) and a credit pulse is
-ignored.
+A reset in mid-traffic looks like this to the neighbours. The link outputs
+are registers, so a flit that the router drives in the cycle in which
+``rst_n`` falls still reaches the neighbour, and the outputs are low from the
+next cycle. Every flit that the router has taken into a slot is lost without a
+count, including the spikes in its ejection queue, and so is every flit that
+arrives while ``rst_n`` is low. From the first cycle after the reset its ports
+are disabled, so an arriving flit is dropped and counted there
+(``DEAD_CHANNEL``) and a credit pulse is ignored.
 
 A neighbour goes on sending while its output toward the router has credits.
 The credits of the lost flits never return, so that output stops, and spikes

@@ -614,7 +614,7 @@
       longint start;
       int rings[$];
       env.prepare_run(run_width, run_height);
-      watchdog_cycles = cycle + 150000;
+      watchdog_cycles = cycle + 400000;
       victim = env.tile_of(victim_x, victim_y);
       predict_down = -1;
       victim_in_reset = 0;
@@ -640,7 +640,7 @@
           credits_on_wire[t][p] = 0;
           link_flit_delay[t][p] = pick(6, 12);
           link_credit_delay[t][p] = pick(6, 12);
-          link_credits[t][p] = pick(2, 5);
+          link_credits[t][p] = pick(1, 2);
         end
         full_mask[t] = port_mask[t];
         rejoin_mask[t] = port_mask[t] & (env.tile_y(t) == victim_y ? 'hC : 'hF) &
@@ -648,9 +648,10 @@
         if (rejoin_mask[t] != port_mask[t]) rings.push_back(t);
       end
 
-      // Every credit loop is longer than its credits, so a sender with a backlog
-      // runs out of credits and a lost credit shows as a VC that never does.
-      // The victim's wires are longer still, so that spikes and credits are on them.
+      // One or two credits on loops of 17 cycles and more, so that a VC stops for
+      // good when it loses its only credit, and a VC with two reaches both as
+      // soon as two spikes are sent within a loop. The victim's wires are longer
+      // still, so that spikes and credits are on them when it is reset.
       for (int p = 0; p < NumTorus; p++) begin
         int other = neighbour_of[victim][p];
         link_flit_delay[victim][p] = pick(8, 14);
@@ -667,7 +668,7 @@
       ring_spikes(step_reset, 10);
       for (int step = step_reset + 1; step < step_reset + 4; step++) begin
         env.random_spikes(step, 1, 3, 0);
-        ring_spikes(step, 4);
+        ring_spikes(step, 6);
       end
 
       foreach (tiles[i]) begin

@@ -158,4 +158,7 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
      - The rules are added to "Reset of one router". The reference model takes
        back the rest of the route of every copy lost by them.
      - ``torus.reset_in_flight`` (4x4), ``torus.reset_in_flight_ring2`` (2x1
-       and 2x2)
+       and 2x2). Both pass every check of the reset and the rejoin and fail
+       the later check that every link VC uses all its credits, because the
+       test traffic does not fill a few VCs with two credits (see the known
+       issues in the README)

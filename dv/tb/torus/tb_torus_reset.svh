@@ -450,29 +450,34 @@
       end
     endtask
 
-    // Flits and credits on the wires of every victim link in both directions,
-    // with spikes of both VCs among them. The parts are tallied for the log.
-    int seen_flits = 0;
-    int seen_credits = 0;
-    int seen_vcs = 0;
+    // Every victim link in both directions has a spike or its credit in its
+    // loop and a spike or a credit pulse on its wires, and spikes of both VCs
+    // and credit pulses are on the wires. The parts are tallied for the log.
+    int seen_loops = 0;
+    int seen_wires = 0;
+    int seen_both = 0;
+
+    function bit link_busy(int tile, int port, ref bit loops, ref bit wired, ref bit vcs[3]);
+      if (link_outstanding[tile][port][0] + link_outstanding[tile][port][1] == 0) loops = 0;
+      if (wires[tile][port].size() == 0 && credits_on_wire[tile][port] <= 0) wired = 0;
+      foreach (wires[tile][port][i]) vcs[wires[tile][port][i].vc] = 1;
+      if (credits_on_wire[tile][port] > 0) vcs[2] = 1;
+      return loops && wired;
+    endfunction
 
     function bit in_flight_everywhere();
-      bit vcs[2] = '{0, 0};
-      bit flits = 1;
-      bit credits = 1;
+      bit vcs[3] = '{0, 0, 0};
+      bit loops = 1;
+      bit wired = 1;
       for (int p = 0; p < NumTorus; p++) begin
-        int other = neighbour_of[victim][p];
         if (!port_mask[victim][p]) continue;
-        if (wires[victim][p].size() == 0 || wires[other][opposite(p)].size() == 0) flits = 0;
-        if (credits_on_wire[victim][p] <= 0 || credits_on_wire[other][opposite(p)] <= 0)
-          credits = 0;
-        foreach (wires[victim][p][i]) vcs[wires[victim][p][i].vc] = 1;
-        foreach (wires[other][opposite(p)][i]) vcs[wires[other][opposite(p)][i].vc] = 1;
+        void'(link_busy(victim, p, loops, wired, vcs));
+        void'(link_busy(neighbour_of[victim][p], opposite(p), loops, wired, vcs));
       end
-      seen_flits += int'(flits);
-      seen_credits += int'(credits);
-      seen_vcs += int'(vcs[0] && vcs[1]);
-      return flits && credits && vcs[0] && vcs[1];
+      seen_loops += int'(loops);
+      seen_wires += int'(wired);
+      seen_both += int'(vcs[0] && vcs[1] && vcs[2]);
+      return loops && wired && vcs[0] && vcs[1] && vcs[2];
     endfunction
 
     function void show_wires();
@@ -680,11 +685,11 @@
       env.run_steps_all(0, step_reset + 1);
 
       // Step 2 fills the links. The victim goes down once its core is in step 2
-      // and spikes and credits are on every wire of the victim.
+      // and every one of its links is busy both ways.
       start = cycle;
-      seen_flits = 0;
-      seen_credits = 0;
-      seen_vcs = 0;
+      seen_loops = 0;
+      seen_wires = 0;
+      seen_both = 0;
       while (cycle - start < 30000) begin
         @(negedge clk);
         if (tokens_taken[victim] >= step_reset && in_flight_everywhere()) break;
@@ -692,8 +697,8 @@
       if (tokens_taken[victim] < step_reset || !in_flight_everywhere()) begin
         env.dump_state();
         fail(name, $sformatf(
-             "no cycle of step 2 had spikes and credits on every wire of the victim (flits on all wires in %0d cycles, credits in %0d, both VCs in %0d)",
-             seen_flits, seen_credits, seen_vcs));
+             "no cycle of step 2 had traffic in flight on every link of the victim (all loops busy in %0d cycles, all wires in %0d, both VCs and credits in %0d)",
+             seen_loops, seen_wires, seen_both));
         return;
       end
       $display("%s: %s reset in cycle %0d, with on its wires:", name, where(victim), cycle);

@@ -201,3 +201,18 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
      - ``mgmt.multi_master_8credit``, ``mgmt.multi_master_1credit`` and
        ``mgmt.write_read_order``, which keep the rule. The deadlock of a
        broken rule is not run.
+   * - S12
+     - A router is reset while spikes and credits are on all four of its links
+       in both directions. The specification said what the router loses, but
+       not what its neighbours count when they disable their ports, whether a
+       branch of a flit discarded from a disabled input is counted, or how the
+       step of the reset ends, so a test could not tell a lost spike from a
+       legal loss.
+     - Data loss
+     - The rules are added to "Reset of one router". The reference model takes
+       back the rest of the route of every copy lost by them.
+     - ``torus.reset_in_flight`` (4x4), ``torus.reset_in_flight_ring2`` (2x1
+       and 2x2). Both pass every check of the reset and the rejoin and fail
+       the later check that every link VC uses all its credits, because the
+       test traffic does not fill a few VCs with two credits (see the known
+       issues in the README)

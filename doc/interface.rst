@@ -804,8 +804,8 @@ count separately.
 Reset and configuration
 -----------------------
 
-While ``rst_n`` is low every valid, ready, credit, bubble, mark and strobe output
-is low, no input is sampled, and flits that arrive are lost. The data outputs
+From the first clock edge at which ``rst_n`` is low, every valid, ready, credit,
+bubble, mark and strobe output is low, no input is sampled, and flits that arrive are lost. The data outputs
 (``*_out_flit``, ``ej_tdata``, ``prdata``) carry no meaning while their valid or
 ready signal is low. After reset every port is disabled, every credit counter
 is zero, the current and injection parities are 0, ``CTRL.ENABLE`` is clear
@@ -870,7 +870,8 @@ discarded with all its branches, and its branches toward ports that stay
 enabled are not counted. The channels of the disabled ports are no longer
 live, so every tile except the reset one then releases step t with every spike
 of step t that these rules do not remove. That release is the common release
-of step 1, and the reset router rejoins at step t+1.
+of the first step of the procedure above, and the reset router rejoins at
+step t+1.
 
 Conflicts
 ---------

@@ -804,15 +804,16 @@ count separately.
 Reset and configuration
 -----------------------
 
-From the first clock edge at which ``rst_n`` is low, every valid, ready, credit,
-bubble, mark and strobe output is low, no input is sampled, and flits that
-arrive are lost. The data outputs (``*_out_flit``, ``ej_tdata``, ``prdata``)
-carry no meaning while their valid or ready signal is low. After reset every port is disabled, every credit counter
-is zero, the current and injection parities are 0, ``CTRL.ENABLE`` is clear
-and the route table keeps whatever it held. APB can be used in the first cycle
-after reset. A flit arriving in that cycle finds its port disabled and is
-dropped and counted. An injection in that cycle is not accepted
-(``inj_tready`` is low until ``CTRL.ENABLE`` is set).
+From the first clock edge at which ``rst_n`` is low, every valid, ready,
+credit, bubble, mark and strobe output is low, no input is sampled, and flits
+that arrive are lost. The data outputs (``*_out_flit``, ``ej_tdata``,
+``prdata``) carry no meaning while their valid or ready signal is low. After
+reset every port is disabled, every credit counter is zero, the current and
+injection parities are 0, ``CTRL.ENABLE`` is clear and the route table keeps
+whatever it held. APB can be used in the first cycle after reset. A flit
+arriving in that cycle finds its port disabled and is dropped and counted. An
+injection in that cycle is not accepted (``inj_tready`` is low until
+``CTRL.ENABLE`` is set).
 
 The bring-up order is: write ``POSITION``, ``SIZE``, ``CREDITS`` and the table
 entries, enable the ports on both sides of every link, then set

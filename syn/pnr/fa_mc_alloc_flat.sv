@@ -14,6 +14,8 @@ module fa_mc_alloc_flat
     output logic [NumPorts-1:0]                              slot_bubble,
     input  logic [NumTorus-1:0][   NumVcs-1:0]               out_cred_avail,
     input  logic [NumTorus-1:0]                              out_cred_nonmark,
+    input  logic [NumTorus-1:0]                              out_mark_last,
+    output logic [NumTorus-1:0]                              out_enter_wait,
     input  logic                                             ej_room,
     input  logic                                             mq_room,
     input  logic [NumPorts-1:0]                              tok_valid,
@@ -42,6 +44,8 @@ module fa_mc_alloc_flat
   for (genvar port = 0; port < NumTorus; port++) begin : g_out
     assign out[port].cred_avail   = out_cred_avail[port];
     assign out[port].cred_nonmark = out_cred_nonmark[port];
+    assign out[port].mark_last    = out_mark_last[port];
+    assign out_enter_wait[port]   = out[port].enter_wait;
   end
 
   assign ej.room    = ej_room;

@@ -10,6 +10,8 @@ module fa_output_port_flat
     input  cfg_t                     cfg,
     output logic     [   NumVcs-1:0] out_cred_avail,
     output logic                     out_cred_nonmark,
+    output logic                     out_mark_last,
+    input  logic                     out_enter_wait,
     input  logic                     out_send_valid,
     input  logic     [  VcWidth-1:0] out_send_vc,
     input  logic     [FlitWidth-1:0] out_send_flit,
@@ -21,15 +23,22 @@ module fa_output_port_flat
     output logic     [FlitWidth-1:0] link_flit,
     input  logic     [   NumVcs-1:0] link_credit,
     input  logic                     link_bubble,
+    output logic                     link_mark_ack,
+    input  logic                     link_mark_req,
+    output logic                     up_mark_req,
+    input  logic                     up_mark_ack,
     output err_inc_t                 err
 );
 
   fa_out_if out ();
   fa_tok_if tok ();
   fa_link_if link ();
+  fa_link_if up ();
 
   assign out_cred_avail   = out.cred_avail;
   assign out_cred_nonmark = out.cred_nonmark;
+  assign out_mark_last    = out.mark_last;
+  assign out.enter_wait   = out_enter_wait;
   assign out.send_valid   = out_send_valid;
   assign out.send_vc      = out_send_vc;
   assign out.send_flit    = out_send_flit;
@@ -43,6 +52,10 @@ module fa_output_port_flat
   assign link_flit        = link.flit;
   assign link.credit      = link_credit;
   assign link.bubble      = link_bubble;
+  assign link_mark_ack    = link.mark_ack;
+  assign link.mark_req    = link_mark_req;
+  assign up_mark_req      = up.mark_req;
+  assign up.mark_ack      = up_mark_ack;
 
   fa_output_port #(
       .PortId(PortId)
@@ -53,6 +66,7 @@ module fa_output_port_flat
       .out  (out),
       .tok  (tok),
       .link (link),
+      .up   (up),
       .err  (err)
   );
 

@@ -28,9 +28,12 @@ set t_default 1000
 set pin_in  500
 set pin_out 500
 
-# Minimum delays: a neighbouring register launches no earlier than its clock to
-# output at the fast corner, and a receiving register needs its hold time.
-set in_min 20
+# Minimum delays. A neighbouring register sits behind a clock tree of about
+# the same insertion delay as ours (three buffer levels, about 100 ps at the
+# fast corner), so it launches no earlier than that plus its clock to output.
+# Leaving the insertion delay out made hold repair pad every input path of the
+# allocator with buffers.
+set in_min 120
 set out_min -10
 
 # Boundary time per unit and port, first match wins: {direction pattern time}.
@@ -53,6 +56,10 @@ set budget(fa_output_port) [list \
   in  out_send_*       $t_xbar_out \
   in  link_*           pin \
   out out_cred_*       $t_alloc_in \
+  out out_mark_last    $t_alloc_in \
+  in  out_enter_wait   $t_alloc_out \
+  in  up_*             pin \
+  out up_*             pin \
   out link_*           pin]
 set budget(fa_flush_unit) [list \
   out tok_*            $t_alloc_in]

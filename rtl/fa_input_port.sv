@@ -9,7 +9,10 @@
 module fa_input_port
   import fa_pkg::*;
 #(
-    parameter int unsigned PortId = 0
+    parameter int unsigned PortId = 0,
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc
+    // verilator lint_on VARHIDDEN
 ) (
     input  logic                clk,
     input  logic                rst_n,
@@ -24,6 +27,11 @@ module fa_input_port
     output err_inc_t            err
 );
 
+  // verilator lint_off VARHIDDEN
+  localparam int unsigned NumSlots = NumVcs * SlotsPerVc;
+  localparam int unsigned SlotWidth = $clog2(NumSlots);
+  localparam int unsigned SlotIdxWidth = $clog2(SlotsPerVc);
+  // verilator lint_on VARHIDDEN
   localparam bit IsLocal = (PortId == PortLocal);
   localparam int unsigned Vc2Base = Vc2 * SlotsPerVc;
   localparam int unsigned OrderCntWidth = $clog2(NumSlots + 1);

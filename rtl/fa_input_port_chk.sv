@@ -3,7 +3,13 @@
 module fa_input_port_chk
   import fa_pkg::*;
 #(
-    parameter int unsigned PortId = 0
+    parameter int unsigned PortId = 0,
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc,
+    localparam int unsigned NumSlots = NumVcs * SlotsPerVc,
+    localparam int unsigned SlotWidth = $clog2(NumSlots),
+    localparam int unsigned SlotIdxWidth = $clog2(SlotsPerVc)
+    // verilator lint_on VARHIDDEN
 ) (
     input logic                                                               clk,
     input logic                                                               rst_n,
@@ -162,4 +168,7 @@ module fa_input_port_chk
 
 endmodule
 
-bind fa_input_port fa_input_port_chk #(.PortId(PortId)) u_input_port_chk (.*);
+bind fa_input_port fa_input_port_chk #(
+    .PortId    (PortId),
+    .SlotsPerVc(SlotsPerVc)
+) u_input_port_chk (.*);

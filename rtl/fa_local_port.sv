@@ -8,7 +8,11 @@
 
 module fa_local_port
   import fa_pkg::*;
-(
+#(
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc
+    // verilator lint_on VARHIDDEN
+) (
     input  logic                                 clk,
     input  logic                                 rst_n,
     // verilator lint_off UNUSEDSIGNAL

@@ -3,7 +3,10 @@
 module fa_local_port_chk
   import fa_pkg::*;
 #(
-    parameter int unsigned EjDepth = 4
+    parameter int unsigned EjDepth = 4,
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc
+    // verilator lint_on VARHIDDEN
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -98,4 +101,4 @@ module fa_local_port_chk
 
 endmodule
 
-bind fa_local_port fa_local_port_chk u_local_port_chk (.*);
+bind fa_local_port fa_local_port_chk #(.SlotsPerVc(SlotsPerVc)) u_local_port_chk (.*);

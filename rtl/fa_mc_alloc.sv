@@ -8,7 +8,11 @@
 
 module fa_mc_alloc
   import fa_pkg::*;
-(
+#(
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc
+    // verilator lint_on VARHIDDEN
+) (
     input logic            clk,
     input logic            rst_n,
           fa_slot_if.alloc slot [NumPorts],
@@ -19,10 +23,18 @@ module fa_mc_alloc
           fa_xbar_if.alloc xbar
 );
 
+  // verilator lint_off VARHIDDEN
+  localparam int unsigned NumSlots = NumVcs * SlotsPerVc;
+  localparam int unsigned SlotWidth = $clog2(NumSlots);
+  // verilator lint_on VARHIDDEN
   localparam int unsigned SpikeSlots = 2 * SlotsPerVc;
   localparam int unsigned Vc2Base = Vc2 * SlotsPerVc;
 
-  typedef logic [SpikeSlots-1:0] spike_vec_t;
+  // The port and VC pointers reuse these vectors, so they are never narrower
+  // than NumPorts, also when a pool has fewer than three slots
+  localparam int unsigned VecWidth = (SpikeSlots > NumPorts) ? SpikeSlots : NumPorts;
+
+  typedef logic [VecWidth-1:0] spike_vec_t;
   typedef logic [NumSlots-1:0] slot_vec_t;
   typedef logic [NumPorts-1:0] port_vec_t;
   typedef logic [NumVcs-1:0] vc_vec_t;
@@ -31,7 +43,7 @@ module fa_mc_alloc
   function automatic spike_vec_t prefix_or(input spike_vec_t value);
     spike_vec_t result;
     result = value;
-    for (int shift = 1; shift < SpikeSlots; shift = shift * 2) begin
+    for (int shift = 1; shift < VecWidth; shift = shift * 2) begin
       result = result | (result << shift);
     end
     return result;

@@ -2,7 +2,13 @@
 
 module fa_mc_alloc_chk
   import fa_pkg::*;
-(
+#(
+    // verilator lint_off VARHIDDEN
+    parameter  int unsigned SlotsPerVc = fa_pkg::SlotsPerVc,
+    localparam int unsigned NumSlots   = NumVcs * SlotsPerVc,
+    localparam int unsigned SlotWidth  = $clog2(NumSlots)
+    // verilator lint_on VARHIDDEN
+) (
     input logic                               clk,
     input logic                               rst_n,
     input logic [ NumSlots-1:0][NumPorts-1:0] pend         [NumPorts],
@@ -176,7 +182,9 @@ module fa_mc_alloc_chk
 
 endmodule
 
-bind fa_mc_alloc fa_mc_alloc_chk u_mc_alloc_chk (
+bind fa_mc_alloc fa_mc_alloc_chk #(
+    .SlotsPerVc(SlotsPerVc)
+) u_mc_alloc_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .pend         (pend),

@@ -8,7 +8,9 @@
 // responder's queue.
 module fa_mgmt
   import fa_pkg::*;
-(
+#(
+    parameter logic [NumTorus-1:0] PortsPresent = '1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -104,6 +106,7 @@ module fa_mgmt
   assign flush_wr_valid = csr.wr_valid;
 
   fa_mgmt_regs #(
+      .PortsPresent(PortsPresent),
       .CountWidth  (CountWidth),
       .TimeoutWidth(TimeoutWidth),
       .NumTags     (NumTags)

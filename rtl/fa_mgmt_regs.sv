@@ -8,9 +8,10 @@
 module fa_mgmt_regs
   import fa_pkg::*;
 #(
-    parameter int unsigned CountWidth   = 16,
-    parameter int unsigned TimeoutWidth = 24,
-    parameter int unsigned NumTags      = 4
+    parameter logic        [NumTorus-1:0] PortsPresent = '1,
+    parameter int unsigned                CountWidth   = 16,
+    parameter int unsigned                TimeoutWidth = 24,
+    parameter int unsigned                NumTags      = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -305,7 +306,7 @@ module fa_mgmt_regs
         RegCtrl: cfg_q.enable <= write_word[0];
         RegPosition: {cfg_q.my_y, cfg_q.my_x} <= write_word[15:0];
         RegSize: {cfg_q.height_m1, cfg_q.width_m1} <= write_word[15:0];
-        RegPortEnable: cfg_q.port_en <= write_word[NumTorus-1:0];
+        RegPortEnable: cfg_q.port_en <= write_word[NumTorus-1:0] & PortsPresent;
         RegCredits: cfg_q.init_credits <= new_credits;
         RegRemoteDest: {dest_y_q, dest_x_q} <= write_word[15:0];
         RegRemoteAddr: addr_q <= write_word[RegAddrWidth-1:0];

@@ -8,10 +8,14 @@ package fa_pkg;
   localparam int unsigned NumTorus = 4;
   localparam int unsigned NumVcs = 3;
   localparam int unsigned VcWidth = 2;
+  // Slot geometry of the shipped build. Units that hold slots take the slot
+  // count as a parameter and derive their own widths, and the testbenches use these.
+  // verilator lint_off UNUSEDPARAM
   localparam int unsigned SlotsPerVc = 8;
   localparam int unsigned NumSlots = NumVcs * SlotsPerVc;
   localparam int unsigned SlotWidth = $clog2(NumSlots);
   localparam int unsigned SlotIdxWidth = $clog2(SlotsPerVc);
+  // verilator lint_on UNUSEDPARAM
   localparam int unsigned CreditWidth = 4;
   localparam int unsigned MaxCredits = 8;
   localparam int unsigned CoordWidth = 8;

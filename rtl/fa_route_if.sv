@@ -1,7 +1,13 @@
 // Input port to route unit: next flit in arrival order, and its route result
 
-interface fa_route_if;
+interface fa_route_if #(
+    parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc
+);
   import fa_pkg::*;
+
+  // verilator lint_off VARHIDDEN
+  localparam int unsigned SlotWidth = $clog2(NumVcs * SlotsPerVc);
+  // verilator lint_on VARHIDDEN
 
   // Next flit to route, driven by the input port
   logic                 rq_valid;

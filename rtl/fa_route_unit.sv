@@ -7,7 +7,11 @@
 module fa_route_unit
   import fa_pkg::*;
 #(
-    parameter int unsigned PortId = 0
+    parameter int unsigned PortId = 0,
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc,
+    parameter int unsigned TableDepth = 2048
+    // verilator lint_on VARHIDDEN
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -18,6 +22,10 @@ module fa_route_unit
     output err_inc_t             err
 );
 
+  // verilator lint_off VARHIDDEN
+  localparam int unsigned SlotWidth = $clog2(NumVcs * SlotsPerVc);
+  localparam int unsigned SlotIdxWidth = $clog2(SlotsPerVc);
+  // verilator lint_on VARHIDDEN
   localparam logic [PortWidth-1:0] InPort = PortWidth'(PortId);
   localparam logic [PortWidth-1:0] LocalPort = PortWidth'(PortLocal);
   localparam bit FromTorus = (PortId != PortLocal);
@@ -117,7 +125,9 @@ module fa_route_unit
   assign route.rq_take = route.rq_valid && lookup_ready;
   assign lookup_valid = route.rq_take && is_spike;
 
-  fa_route_table u_route_table (
+  fa_route_table #(
+      .RamDepth(TableDepth)
+  ) u_route_table (
       .clk         (clk),
       .rst_n       (rst_n),
       .lookup_valid(lookup_valid),

@@ -3,7 +3,13 @@
 module fa_route_unit_chk
   import fa_pkg::*;
 #(
-    parameter int unsigned PortId = 0
+    parameter int unsigned PortId = 0,
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc,
+    localparam int unsigned NumSlots = NumVcs * SlotsPerVc,
+    localparam int unsigned SlotWidth = $clog2(NumSlots),
+    localparam int unsigned SlotIdxWidth = $clog2(SlotsPerVc)
+    // verilator lint_on VARHIDDEN
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -139,7 +145,8 @@ module fa_route_unit_chk
 endmodule
 
 bind fa_route_unit fa_route_unit_chk #(
-    .PortId(PortId)
+    .PortId    (PortId),
+    .SlotsPerVc(SlotsPerVc)
 ) u_route_unit_chk (
     .clk       (clk),
     .rst_n     (rst_n),

@@ -2,7 +2,13 @@
 
 module fa_router
   import fa_pkg::*;
-(
+#(
+    parameter logic [NumTorus-1:0] PortsPresent = '1,
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc,
+    // verilator lint_on VARHIDDEN
+    parameter int unsigned TableDepth = 2048
+) (
     input logic clk,
     input logic rst_n,
 
@@ -86,8 +92,8 @@ module fa_router
 
   fa_link_if link_in[NumPorts] ();
   fa_link_if link_out[NumTorus] ();
-  fa_route_if route[NumPorts] ();
-  fa_slot_if slot[NumPorts] ();
+  fa_route_if #(.SlotsPerVc(SlotsPerVc)) route[NumPorts] ();
+  fa_slot_if #(.SlotsPerVc(SlotsPerVc)) slot[NumPorts] ();
   fa_flush_src_if flush_src[NumPorts] ();
   fa_table_if table_port[NumPorts] ();
   fa_out_if out[NumTorus] ();
@@ -146,7 +152,8 @@ module fa_router
   // Inputs and route units
   for (genvar port = 0; port < NumPorts; port++) begin : g_input
     fa_input_port #(
-        .PortId(port)
+        .PortId    (port),
+        .SlotsPerVc(SlotsPerVc)
     ) u_input_port (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -159,7 +166,9 @@ module fa_router
     );
 
     fa_route_unit #(
-        .PortId(port)
+        .PortId    (port),
+        .SlotsPerVc(SlotsPerVc),
+        .TableDepth(TableDepth)
     ) u_route_unit (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -172,7 +181,9 @@ module fa_router
   end
 
   // Allocation and switching
-  fa_mc_alloc u_mc_alloc (
+  fa_mc_alloc #(
+      .SlotsPerVc(SlotsPerVc)
+  ) u_mc_alloc (
       .clk  (clk),
       .rst_n(rst_n),
       .slot (slot),
@@ -220,7 +231,9 @@ module fa_router
   );
 
   // Local port
-  fa_local_port u_local_port (
+  fa_local_port #(
+      .SlotsPerVc(SlotsPerVc)
+  ) u_local_port (
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg           (cfg),
@@ -241,7 +254,9 @@ module fa_router
   );
 
   // Management
-  fa_mgmt u_mgmt (
+  fa_mgmt #(
+      .PortsPresent(PortsPresent)
+  ) u_mgmt (
       .clk       (clk),
       .rst_n     (rst_n),
       .psel      (psel),

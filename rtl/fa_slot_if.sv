@@ -1,7 +1,14 @@
 // Input port to allocator and crossbar: routed slots, the selection and departures
 
-interface fa_slot_if;
+interface fa_slot_if #(
+    parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc
+);
   import fa_pkg::*;
+
+  // verilator lint_off VARHIDDEN
+  localparam int unsigned NumSlots = NumVcs * SlotsPerVc;
+  localparam int unsigned SlotWidth = $clog2(NumSlots);
+  // verilator lint_on VARHIDDEN
 
   // Routed slots, driven by the input port
   logic [ NumSlots-1:0][NumPorts-1:0] pend;

@@ -376,20 +376,29 @@ increment can hold, the input reports the rest in later cycles.
 Reduced configurations
 ----------------------
 
-The router is built at one size, and ``fa_router`` has no parameters. The table
-storage takes size parameters, ``RamDepth`` and ``RamWidth`` (2,048 and 39) in
-``fa_route_table`` and ``Depth`` and ``Width`` in ``fa_sram_sp``. At 2,048 by
-39 the wrapper places the macro, and at any other size it is a behavioural
-array that also returns the old word on a write. Elaboration stops if
-``RamWidth`` cannot hold the 20 entry bits. With fewer than 1,024 words the
-upper word address bits are dropped and trees alias, and the route table
-checker then skips its shadow comparison. ``fa_route_unit`` instantiates the
-table without overrides, so a smaller table needs an edit there.
+``fa_router`` takes the three build options of the interface specification,
+``PortsPresent``, ``SlotsPerVc`` and ``TableDepth``, and their defaults give the
+shipped router. We pass them down rather than copy units, so the reduced router
+of the formal proofs is the shipped RTL with other values.
 
-Slot counts come from the package constant ``SlotsPerVc`` (8), which sizes the
-pools, the allocator's picks and the local port's initial counts together. The
-upper limit of ``CREDITS`` is the separate constant ``MaxCredits`` (8). No unit
-takes the slot count as a parameter, and no other slot count has been built.
+``PortsPresent`` masks the ``PORT_ENABLE`` write in ``fa_mgmt_regs``. An absent
+port's enable is then a constant 0, its input never takes a slot, its output
+counters stay at zero, and synthesis removes that logic. ``SlotsPerVc`` sizes
+the pools of ``fa_input_port``, the slot vectors of ``fa_slot_if`` and
+``fa_route_if``, the allocator's picks and the local port's initial credit
+counts, and each unit derives its slot widths from it. The package constants
+of the same names keep the shipped values for the testbenches. The allocator
+widens its arbiter vectors to at least the port count, because with 2 slots per
+VC the 4 spike slots would be narrower than the 5-port pointer masks.
+
+``TableDepth`` goes through ``fa_route_unit`` to ``RamDepth`` of
+``fa_route_table`` and ``Depth`` of ``fa_sram_sp``. At 2,048 words the wrapper
+places the macro, and at any other depth it is a behavioural array that also
+returns the old word on a write. Elaboration stops if ``RamWidth`` (39) cannot
+hold the 20 entry bits. With fewer than 1,024 words the upper word address bits
+are dropped and trees alias, and the route table checker then skips its shadow
+comparison. The upper limit of ``CREDITS`` stays at ``MaxCredits`` (8) in every
+build.
 
 The management sub-modules take the counter width, timeout width, number of
 read tags and responder queue depth as parameters, and ``fa_mgmt`` fixes them

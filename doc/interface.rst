@@ -753,3 +753,37 @@ Conflicts
      - APB first, then the remote request
    * - A management flit and a core beat for the local input in one cycle
      - The management flit is written, ``inj_tready`` is low
+
+Build options
+-------------
+
+The router is one design with three build options, which are parameters of
+``fa_router``. The shipped build uses the values below, and everything else in
+this document describes that build. Other values give a smaller router of the
+same design. ``make formal`` proves its properties on a build with the east,
+west and local ports, 2 slots per VC and a 4-word table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Parameter
+     - Shipped
+     - Meaning
+   * - ``PortsPresent``
+     - ``4'b1111``
+     - Torus ports that exist (bit 0 east, bit 1 west, bit 2 north, bit 3
+       south). The ``PORT_ENABLE`` bit of an absent port reads as 0 and
+       ignores writes, so the port stays disabled and its logic is removed in
+       synthesis. Its pins remain, its inputs are ignored and its outputs stay
+       low.
+   * - ``SlotsPerVc``
+     - 8
+     - Slots per VC in every input (2, 4 or 8). The neighbours' ``CREDITS``
+       toward this router must not exceed it.
+   * - ``TableDepth``
+     - 2048
+     - Words of each route table copy. At 2,048 a copy is one
+       ``fakeram7_2048x39`` macro, at any other depth a register array. A
+       depth below 1,024 keeps only the low bits of the word index, so trees
+       whose word numbers differ only above those bits share an entry.

@@ -24,6 +24,8 @@ module fa_input_port_chk
     input logic            [         SlotWidth-1:0]                           arr_slot,
     input logic            [          NumSlots-1:0]                           occ_q,
     input logic            [          NumSlots-1:0]                           routed_q,
+    input logic            [          NumSlots-1:0][            NumPorts-1:0] pend_q,
+    input logic            [          NumPorts-1:0]                           out_off,
     input logic            [          NumSlots-1:0]                           slot_free,
     input logic                                                               sel_hit_valid,
     input logic            [$clog2(NumSlots+1)-1:0]                           order_cnt_q,
@@ -126,6 +128,59 @@ module fa_input_port_chk
 
   a_unrouted_hidden :
   assert property (disable iff (!rst_n) (pend_any & ~routed_q) == '0);
+
+  // Every branch named by the route result leaves once, and the slot is kept
+  // until no branch is left
+  for (genvar s = 0; s < NumSlots; s++) begin : g_branch
+    logic [NumPorts-1:0] left;
+
+    assign left = (sel_hit_valid && (slot.sel_slot == SlotWidth'(s))) ? slot.depart : '0;
+
+    a_routed_has_branch :
+    assert property (disable iff (!rst_n) routed_q[s] |-> pend_q[s] != '0);
+
+    a_branch_once :
+    assert property (disable iff (!rst_n || !port_on) left != '0 |=> (pend_q[s] & $past(
+        left
+    )) == '0);
+
+    a_kept_until_done :
+    assert property (disable iff (!rst_n) port_on && routed_q[s] &&
+        ((pend_q[s] & ~out_off & ~left) != '0) |=> routed_q[s] && pend_q[s] == $past(
+        pend_q[s] & ~out_off & ~left
+    ));
+  end
+
+  // The route unit takes flits in arrival order, across all VCs
+  logic [SeqWidth-1:0] arr_seq_cnt_q;
+  logic [SeqWidth-1:0] arr_seq_q      [NumSlots];
+  logic [NumSlots-1:0] route_waiting;
+  logic                route_in_order;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arr_seq_cnt_q <= '0;
+    end else if (arr_take) begin
+      arr_seq_cnt_q <= arr_seq_cnt_q + 1'b1;
+      arr_seq_q[arr_slot] <= arr_seq_cnt_q;
+    end
+  end
+
+  always_comb begin
+    route_in_order = 1'b1;
+    for (int s = 0; s < NumSlots; s++) begin
+      route_waiting[s] = occ_q[s] && !routed_q[s] &&
+          !(route.res_valid && (route.res_slot == SlotWidth'(s)));
+      if (route_waiting[s] && (SlotWidth'(s) != route.rq_slot)) begin
+        if ((order_cnt_q == '0) || (arr_seq_q[s] < arr_seq_q[route.rq_slot])) begin
+          route_in_order = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_route_in_order :
+  assert property (disable iff (!rst_n) port_on && route.rq_take |-> route_in_order);
 
   // VC2 exposes its head only, and leaves in arrival order
   logic [SlotsPerVc-1:0] vc2_exposed;

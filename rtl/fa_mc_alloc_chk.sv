@@ -4,10 +4,11 @@ module fa_mc_alloc_chk
   import fa_pkg::*;
 #(
     // verilator lint_off VARHIDDEN
-    parameter  int unsigned SlotsPerVc = fa_pkg::SlotsPerVc,
-    localparam int unsigned NumSlots   = NumVcs * SlotsPerVc,
-    localparam int unsigned SlotWidth  = $clog2(NumSlots)
+    parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc,
+    localparam int unsigned NumSlots = NumVcs * SlotsPerVc,
+    localparam int unsigned SlotWidth = $clog2(NumSlots),
     // verilator lint_on VARHIDDEN
+    parameter int unsigned ProgressBound = 64
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -175,6 +176,43 @@ module fa_mc_alloc_chk
           xbar_valid[o] |-> xbar_vc[o] == sel_vc[xbar_src[o]][o]);
     end
   end
+
+  // A branch that is eligible in every cycle leaves within ProgressBound cycles
+  int unsigned wait_q  [NumPorts][NumSlots][NumPorts];
+  logic        overdue;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumPorts; i++) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        for (int o = 0; o < NumPorts; o++) begin
+          if (!rst_n || !pend[i][s][o] || !branch_room(
+                  PortWidth'(i),
+                  PortWidth'(o),
+                  branch_vc(
+                      PortWidth'(i), SlotWidth'(s), PortWidth'(o))
+              ) || (sel_valid[i] && (sel_slot[i] == SlotWidth'(s)) && depart[i][o])) begin
+            wait_q[i][s][o] <= 0;
+          end else begin
+            wait_q[i][s][o] <= wait_q[i][s][o] + 1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    overdue = 1'b0;
+    for (int i = 0; i < NumPorts; i++) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        for (int o = 0; o < NumPorts; o++) begin
+          if (wait_q[i][s][o] >= ProgressBound) overdue = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_progress_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !overdue);
 
   // Some slot leaves whenever some branch is eligible
   a_progress :

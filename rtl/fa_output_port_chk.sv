@@ -15,11 +15,13 @@ module fa_output_port_chk
     input logic [    VcWidth-1:0]                  token_vc,
     input logic                                    send_valid,
     input logic [    VcWidth-1:0]                  send_vc,
+    input logic [  FlitWidth-1:0]                  send_flit,
     input logic [     NumVcs-1:0]                  credit,
     input logic                                    credit_bubble,
     input logic                                    link_valid,
     input logic [    VcWidth-1:0]                  link_vc,
     input logic [            2:0]                  link_type,
+    input logic [  FlitWidth-1:0]                  link_flit,
     input logic [ErrIncWidth-1:0]                  overflow_count
 );
 
@@ -47,6 +49,14 @@ module fa_output_port_chk
       token && enabled |=> link_valid && link_vc == $past(
       token_vc
   ) && link_type == FlitToken);
+
+  a_flit_on_link :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_valid && !token && enabled |=> link_valid && link_vc == $past(
+      send_vc
+  ) && link_flit == $past(
+      send_flit
+  ));
 
   a_disabled_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -97,10 +107,12 @@ bind fa_output_port fa_output_port_chk u_output_port_chk (
     .token_vc      ({1'b0, tok.vc1[PortId]}),
     .send_valid    (out.send_valid),
     .send_vc       (out.send_vc),
+    .send_flit     (out.send_flit),
     .credit        (link.credit),
     .credit_bubble (link.bubble),
     .link_valid    (link_valid),
     .link_vc       (link_vc),
     .link_type     (link_flit[FlitWidth-1-:3]),
+    .link_flit     (link_flit),
     .overflow_count(err[ErrCreditOverflow])
 );

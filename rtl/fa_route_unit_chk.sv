@@ -72,6 +72,10 @@ module fa_route_unit_chk
   a_free_xor_branch :
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid |-> res_free == (res_branch == '0));
+  a_free_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_free |-> tok_valid || err[ErrNoBranch] != '0 || err[ErrBadType] != '0 ||
+      err[ErrDeadChannel] != '0 || err[ErrUndeliverable] != '0);
   a_vc2_single :
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid && pool >= VcWidth'(Vc2) |-> $onehot0(

@@ -1,0 +1,412 @@
+// Properties of the reduced router, included into fa_formal_top
+
+  // Tracked input: 0 east, 1 west, 2 local
+  function automatic int unsigned in_port(input int unsigned index);
+    return (index < NumX) ? index : PortLocal;
+  endfunction
+
+  // Views of the tracked slots, one per present input, selected by sym_in
+  logic [NumIn-1:0]                trk_port_on;
+  logic [NumIn-1:0]                trk_occ;
+  logic [NumIn-1:0]                trk_routed;
+  logic [NumIn-1:0][NumPorts-1:0]  trk_pend;
+  logic [NumIn-1:0][NumPorts-1:0]  trk_vis;
+  logic [NumIn-1:0][NumTorus-1:0]  trk_vc1;
+  logic [NumIn-1:0][FlitWidth-1:0] trk_flit;
+  logic [NumIn-1:0]                trk_arrive;
+  logic [NumIn-1:0][FlitWidth-1:0] trk_arr_flit;
+  logic [NumIn-1:0]                trk_res;
+  logic [NumIn-1:0]                trk_res_free;
+  logic [NumIn-1:0][NumPorts-1:0]  trk_res_branch;
+  logic [NumIn-1:0][NumTorus-1:0]  trk_res_vc1;
+  logic [NumIn-1:0]                trk_legal_drop;
+  logic [NumIn-1:0]                trk_dep;
+  logic [NumIn-1:0][NumPorts-1:0]  trk_depart;
+  logic [NumIn-1:0][NumPorts-1:0]  trk_out_off;
+  logic [NumIn-1:0]                trk_dis_counted;
+  logic [NumIn-1:0][NumPorts-1:0]  trk_eligible;
+  logic [NumIn-1:0]                trk2_occ;
+  logic [NumIn-1:0]                trk2_arrive;
+  logic [NumIn-1:0]                trk2_res;
+  logic [NumIn-1:0]                res_any;
+  logic [NumIn-1:0][SlotWidth-1:0] res_slot;
+
+  for (genvar k = 0; k < NumIn; k++) begin : g_view
+    localparam int unsigned P = in_port(k);
+    err_inc_t route_err;
+
+    assign route_err          = u_router.g_input[P].u_route_unit.err;
+    assign trk_port_on[k]     = u_router.g_input[P].u_input_port.port_on;
+    assign trk_occ[k]         = u_router.g_input[P].u_input_port.occ_q[sym_slot];
+    assign trk_routed[k]      = u_router.g_input[P].u_input_port.routed_q[sym_slot];
+    assign trk_pend[k]        = u_router.g_input[P].u_input_port.pend_q[sym_slot];
+    assign trk_vis[k]         = u_router.slot[P].pend[sym_slot];
+    assign trk_vc1[k]         = u_router.g_input[P].u_input_port.vc1_q[sym_slot];
+    assign trk_flit[k]        = u_router.g_input[P].u_input_port.flit_mem[sym_slot];
+    assign trk_arrive[k]      = u_router.g_input[P].u_input_port.arr_take &&
+        (u_router.g_input[P].u_input_port.arr_slot == sym_slot);
+    assign trk_arr_flit[k]    = u_router.g_input[P].u_input_port.arr_flit;
+    assign res_any[k]         = u_router.route[P].res_valid;
+    assign res_slot[k]        = u_router.route[P].res_slot;
+    assign trk_res[k]         = res_any[k] && (res_slot[k] == sym_slot) && trk_occ[k] &&
+        !trk_routed[k];
+    assign trk_res_free[k]    = u_router.route[P].res_free;
+    assign trk_res_branch[k]  = u_router.route[P].res_branch;
+    assign trk_res_vc1[k]     = u_router.route[P].res_vc1;
+    assign trk_legal_drop[k]  = u_router.flush_src[P].tok_valid ||
+        (route_err[ErrNoBranch] != '0) || (route_err[ErrBadType] != '0) ||
+        (route_err[ErrDeadChannel] != '0) || (route_err[ErrUndeliverable] != '0);
+    assign trk_dep[k]         = u_router.slot[P].sel_valid && trk_port_on[k] &&
+        (u_router.slot[P].sel_slot == sym_slot);
+    assign trk_depart[k]      = u_router.slot[P].depart;
+    assign trk_out_off[k]     = u_router.g_input[P].u_input_port.out_off;
+    assign trk_dis_counted[k] = (u_router.g_input[P].u_input_port.dis_branch_cnt != '0);
+    for (genvar o = 0; o < NumPorts; o++) begin : g_out
+      assign trk_eligible[k][o] = u_router.u_mc_alloc.branch_eligible[P][o][sym_slot];
+    end
+    assign trk2_occ[k]        = u_router.g_input[P].u_input_port.occ_q[sym_slot2];
+    assign trk2_arrive[k]     = u_router.g_input[P].u_input_port.arr_take &&
+        (u_router.g_input[P].u_input_port.arr_slot == sym_slot2);
+    assign trk2_res[k]        = res_any[k] && (res_slot[k] == sym_slot2);
+  end
+
+  logic                 t_port_on;
+  logic                 t_occ;
+  logic                 t_routed;
+  logic [ NumPorts-1:0] t_pend;
+  logic [ NumPorts-1:0] t_vis;
+  logic [ NumTorus-1:0] t_vc1;
+  spike_flit_t          t_flit;
+  logic                 t_arrive;
+  logic [FlitWidth-1:0] t_arr_flit;
+  logic                 t_res;
+  logic                 t_res_free;
+  logic [ NumPorts-1:0] t_res_branch;
+  logic [ NumTorus-1:0] t_res_vc1;
+  logic                 t_legal_drop;
+  logic                 t_dep;
+  logic [ NumPorts-1:0] t_depart;
+  logic [ NumPorts-1:0] t_out_off;
+  logic                 t_dis_counted;
+  logic [ NumPorts-1:0] t_eligible;
+  logic                 t2_occ;
+  logic                 t2_arrive;
+  logic                 t2_res;
+  logic                 t_res_any;
+  logic                 t_vc2_slot;
+  logic [ PortWidth-1:0] t_in_port;
+
+  assign t_port_on     = trk_port_on[sym_in];
+  assign t_occ         = trk_occ[sym_in];
+  assign t_routed      = trk_routed[sym_in];
+  assign t_pend        = trk_pend[sym_in];
+  assign t_vis         = trk_vis[sym_in];
+  assign t_vc1         = trk_vc1[sym_in];
+  assign t_flit        = trk_flit[sym_in];
+  assign t_arrive      = trk_arrive[sym_in];
+  assign t_arr_flit    = trk_arr_flit[sym_in];
+  assign t_res         = trk_res[sym_in];
+  assign t_res_free    = trk_res_free[sym_in];
+  assign t_res_branch  = trk_res_branch[sym_in];
+  assign t_res_vc1     = trk_res_vc1[sym_in];
+  assign t_legal_drop  = trk_legal_drop[sym_in];
+  assign t_dep         = trk_dep[sym_in];
+  assign t_depart      = trk_depart[sym_in];
+  assign t_out_off     = trk_out_off[sym_in];
+  assign t_dis_counted = trk_dis_counted[sym_in];
+  assign t_eligible    = trk_eligible[sym_in];
+  assign t2_occ        = trk2_occ[sym_in];
+  assign t2_arrive     = trk2_arrive[sym_in];
+  assign t2_res        = trk2_res[sym_in];
+  assign t_res_any     = res_any[sym_in];
+  assign t_vc2_slot    = (sym_slot >= SlotWidth'(Vc2Base));
+  assign t_in_port     = PortWidth'(in_port(sym_in));
+
+  // Invariants of the slot and route state that the proofs rely on
+  for (genvar k = 0; k < NumIn; k++) begin : g_helper
+    localparam int unsigned P = in_port(k);
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        assert property ((u_router.g_input[P].u_input_port.routed_q &
+                          ~u_router.g_input[P].u_input_port.occ_q) == '0);
+        if (u_router.g_input[P].u_route_unit.fixed_free_q) begin
+          assert property (u_router.g_input[P].u_route_unit.token_q ||
+                           u_router.g_input[P].u_route_unit.bad_type_q ||
+                           u_router.g_input[P].u_route_unit.dead_q ||
+                           u_router.g_input[P].u_route_unit.undeliverable_q);
+        end
+        if (u_router.g_input[P].u_route_unit.lookup_q) begin
+          assert property (!u_router.g_input[P].u_route_unit.fixed_free_q &&
+                           (u_router.g_input[P].u_route_unit.fixed_branch_q == '0));
+        end
+        if (u_router.g_input[P].u_route_unit.take_q && !u_router.g_input[P].u_route_unit.lookup_q &&
+            !u_router.g_input[P].u_route_unit.fixed_free_q) begin
+          assert property (u_router.g_input[P].u_route_unit.fixed_branch_q != '0);
+        end
+        if (!u_router.g_input[P].u_route_unit.take_q) begin
+          assert property (!u_router.g_input[P].u_route_unit.lookup_q &&
+                           !u_router.g_input[P].u_route_unit.fixed_free_q &&
+                           (u_router.g_input[P].u_route_unit.fixed_branch_q == '0) &&
+                           !u_router.g_input[P].u_route_unit.token_q);
+        end
+      end
+    end
+  end
+
+`ifdef FA_PROP_LOSS
+  // No loss or duplication. We follow the flit in one symbolic slot of one
+  // input from its write to the departure of its last branch.
+  logic                                live_q;
+  logic                                routed_q;
+  logic [NumPorts-1:0]                 owed_q;
+  logic [NumTorus-1:0]                 vc1_q;
+  logic [FlitWidth-1:0]                flit_q;
+  logic [NumPorts-1:0]                 owed_next;
+  logic [NumTorus-1:0]                 left_q;
+  logic [FlitWidth-1:0]                left_flit_q;
+  logic [NumTorus-1:0][VcWidth-1:0]    left_vc_q;
+  logic [NumTorus-1:0][VcWidth-1:0]    branch_vc;
+
+  logic [NumX-1:0][FlitWidth-1:0] send_flit;
+  logic [NumX-1:0][  VcWidth-1:0] send_vc;
+
+  for (genvar o = 0; o < NumX; o++) begin : g_send
+    assign send_flit[o] = u_router.out[o].send_flit;
+    assign send_vc[o]   = u_router.out[o].send_vc;
+  end
+
+  always_comb begin
+    owed_next = owed_q & ~t_out_off;
+    if (t_dep) owed_next = owed_next & ~t_depart;
+    for (int o = 0; o < NumTorus; o++) begin
+      branch_vc[o] = t_vc2_slot ? VcWidth'(Vc2) : {1'b0, vc1_q[o]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !t_port_on) begin
+      live_q   <= 1'b0;
+      routed_q <= 1'b0;
+      owed_q   <= '0;
+    end else begin
+      if (routed_q) begin
+        owed_q <= owed_next;
+        if (owed_next == '0) begin
+          live_q   <= 1'b0;
+          routed_q <= 1'b0;
+        end
+      end else if (live_q && t_res) begin
+        if (t_res_free) begin
+          live_q <= 1'b0;
+        end else begin
+          routed_q <= 1'b1;
+          owed_q   <= t_res_branch;
+          vc1_q    <= t_res_vc1;
+        end
+      end
+      if (t_arrive) begin
+        live_q <= 1'b1;
+        flit_q <= t_arr_flit;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      left_q <= '0;
+    end else begin
+      left_q      <= (t_dep && routed_q) ? t_depart[NumTorus-1:0] : '0;
+      left_flit_q <= flit_q;
+      left_vc_q   <= branch_vc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      // The slot is written only when free, and it holds the flit written
+      if (t_arrive) assert property (!live_q);
+      assert property (live_q == t_occ);
+      assert property (routed_q == t_routed);
+      if (live_q) assert property (t_flit == flit_q);
+
+      // The slot waits for exactly the branches its route result named and
+      // that have not left yet
+      if (routed_q) assert property ((t_pend == owed_q) && (t_vc1 == vc1_q));
+
+      // A route result frees the slot only for a drop or a token, which are counted
+      if (t_res && t_res_free) assert property (t_legal_drop);
+      if (t_res && !t_res_free) assert property (t_res_branch != '0);
+
+      // A branch removed by a port disable is counted
+      if (routed_q && ((owed_q & t_out_off) != '0)) assert property (t_dis_counted);
+
+      // Departures only on owed outputs, each once, through the crossbar
+      if (t_dep) assert property (routed_q && ((t_depart & ~owed_q) == '0));
+      for (int o = 0; o < NumPorts; o++) begin
+        if (t_dep && t_depart[o]) begin
+          assert property (u_router.xbar.valid[o] && (u_router.xbar.src[o] == t_in_port));
+        end
+      end
+      for (int o = 0; o < NumX; o++) begin
+        if (t_dep && t_depart[o]) begin
+          assert property ((send_flit[o] == flit_q) && (send_vc[o] == branch_vc[o]));
+        end
+      end
+      if (t_dep && t_depart[PortLocal]) begin
+        assert property ((u_router.ej.push_valid || u_router.mq.push_valid) &&
+                         (u_router.ej.push_flit == flit_q));
+      end
+
+      // A branch that left a torus output is on the link in the next cycle
+      for (int o = 0; o < NumX; o++) begin
+        if (left_q[o]) begin
+          assert property (out_valid[o] && (out_flit[o] == left_flit_q) &&
+                           (out_vc[o] == left_vc_q[o]));
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef FA_PROP_CREDIT
+  // Credit counters stay within 0 and their initial value, and no sender sends
+  // without a credit, on both sides of every link and at the local input
+  for (genvar p = 0; p < NumX; p++) begin : g_credit
+    logic [NumVcs-1:0][CreditWidth-1:0] count;
+    logic [NumVcs-1:0]                  spend;
+    logic [CreditWidth-1:0]             init_credits;
+    logic [NumSlots-1:0]                occ;
+    logic [NumVcs-1:0][$clog2(SlotsPerVc+1)-1:0] returns;
+    logic [NumVcs-1:0]                  credit_q;
+    logic                               arr_take;
+
+    assign count        = u_router.g_output[p].u_output_port.count;
+    assign spend        = u_router.g_output[p].u_output_port.spend;
+    assign init_credits = u_router.g_output[p].u_output_port.init_credits;
+    assign occ          = u_router.g_input[p].u_input_port.occ_q;
+    assign returns      = u_router.g_input[p].u_input_port.return_cnt_q;
+    assign credit_q     = u_router.g_input[p].u_input_port.credit_q;
+    assign arr_take     = u_router.g_input[p].u_input_port.arr_take;
+
+    logic enabled;
+    logic enabled_q;
+
+    assign enabled   = u_router.g_output[p].u_output_port.enabled;
+    assign enabled_q = u_router.g_output[p].u_output_port.enabled_q;
+
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          // Our output toward the neighbour
+          assert property (count[v] <= init_credits);
+          if (spend[v]) assert property (count[v] != '0);
+          if (enabled && enabled_q) begin
+            assert property (32'(count[v]) + 32'(down_held_q[p][v]) + 32'(down_arrive[p][v]) ==
+                             32'(init_credits));
+          end
+          if (!enabled_q) assert property ((count[v] == '0) && (down_held_q[p][v] == '0));
+
+          // The neighbour's counter toward our input
+          assert property (up_count_q[p][v] <= sym_up_credits[p]);
+          if (env_live_q && sym_port_en[p]) begin
+            assert property (32'(up_count_q[p][v]) + 32'($countones(
+                occ[v*SlotsPerVc+:SlotsPerVc])) + 32'(returns[v]) + 32'(credit_q[v]) ==
+                             32'(sym_up_credits[p]));
+          end
+          if (!env_live_q) begin
+            assert property ((occ[v*SlotsPerVc+:SlotsPerVc] == '0) && (returns[v] == '0) &&
+                             !credit_q[v] && (up_count_q[p][v] == '0));
+          end
+          if (up_send[p][v]) assert property (arr_take);
+        end
+      end
+    end
+  end
+
+  // The local port is the sender toward the local input
+  logic [CreditWidth-1:0] local_vc0_credits;
+  logic [CreditWidth-1:0] local_vc2_credits;
+  logic [NumSlots-1:0]    local_occ;
+  logic [NumVcs-1:0][$clog2(SlotsPerVc+1)-1:0] local_returns;
+  logic [NumVcs-1:0]      local_credit_q;
+
+  assign local_vc0_credits = u_router.u_local_port.vc0_credits_q;
+  assign local_vc2_credits = u_router.u_local_port.vc2_credits_q;
+  assign local_occ         = u_router.g_input[PortLocal].u_input_port.occ_q;
+  assign local_returns     = u_router.g_input[PortLocal].u_input_port.return_cnt_q;
+  assign local_credit_q    = u_router.g_input[PortLocal].u_input_port.credit_q;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert property (local_vc0_credits <= CreditWidth'(SlotsPerVc));
+      assert property (local_vc2_credits <= CreditWidth'(SlotsPerVc));
+      if (u_router.u_local_port.vc0_write) assert property (local_vc0_credits != '0);
+      if (u_router.u_local_port.vc2_write) assert property (local_vc2_credits != '0);
+      assert property (32'(local_vc0_credits) + 32'($countones(local_occ[0+:SlotsPerVc])) +
+                       32'(local_returns[Vc0]) + 32'(local_credit_q[Vc0]) == SlotsPerVc);
+      assert property (32'(local_vc2_credits) + 32'($countones(local_occ[Vc2Base+:SlotsPerVc])) +
+                       32'(local_returns[Vc2]) + 32'(local_credit_q[Vc2]) == SlotsPerVc);
+      if (u_router.u_local_port.link.valid) begin
+        assert property (u_router.g_input[PortLocal].u_input_port.arr_take);
+      end
+    end
+  end
+`endif
+
+`ifdef FA_PROP_FLUSH
+  // A token of parity p is never emitted on an output channel while a routed
+  // spike of parity p still has a branch to that channel
+  always_ff @(posedge clk) begin
+    if (rst_n && !t_vc2_slot) begin
+      for (int o = 0; o < NumX; o++) begin
+        if (u_router.tok.valid[o] && (u_router.tok.parity == t_flit.parity) &&
+            (u_router.tok.vc1[o] == t_vc1[o])) begin
+          assert property (!t_pend[o]);
+        end
+      end
+      if (u_router.tok.valid[PortLocal] && (u_router.tok.parity == t_flit.parity)) begin
+        assert property (!t_pend[PortLocal]);
+      end
+    end
+  end
+
+  // Route results come in arrival order, so a token is absorbed and sets its
+  // flag only after every flit that arrived before it on its input is routed
+  logic first_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !t_port_on) begin
+      first_q <= 1'b0;
+    end else begin
+      first_q <= (first_q || t2_arrive) && t_occ && !t_routed && !(t_res_any && (res_slot[sym_in] == sym_slot));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && first_q) assert property (!t2_res);
+  end
+`endif
+
+`ifdef FA_PROP_PROGRESS
+  // A branch the allocator sees as eligible in every cycle leaves within
+  // ProgressBound cycles
+  logic [$clog2(ProgressBound+1)-1:0] wait_q;
+  logic [PortWidth-1:0]               out_sel;
+  logic                               waiting;
+
+  assign out_sel = PortWidth'(in_port(sym_out));
+  assign waiting = t_vis[out_sel] && t_eligible[out_sel] && !(t_dep && t_depart[out_sel]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !waiting) begin
+      wait_q <= '0;
+    end else if (32'(wait_q) < ProgressBound) begin
+      wait_q <= wait_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) assert property (32'(wait_q) < ProgressBound);
+  end
+`endif

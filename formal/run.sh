@@ -1,0 +1,30 @@
+#!/usr/bin/env bash
+# Runs the SymbiYosys tasks of the reduced router side by side and records one line per proof.
+set -u
+build=$1
+results=$2
+shift 2
+tasks=("$@")
+here=$(cd "$(dirname "$0")" && pwd)
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+
+# Each task runs one engine process, so four tasks use four cores
+for task in "${tasks[@]}"; do
+  rm -rf "${build:?}/$task"
+  (cd "$here" && sby -f -d "$build/$task" fa_router.sby "$task" > "$build/$task.log" 2>&1) &
+done
+wait
+
+# A proof passes only when sby reports PASS. Timeouts, errors and unknown results fail.
+for task in "${tasks[@]}"; do
+  status=$(head -n 1 "$build/$task/status" 2>/dev/null | cut -d' ' -f1)
+  elapsed=$(grep -m 1 -oE "Elapsed clock time \[H:MM:SS \(secs\)\]: [0-9:]+ \([0-9]+\)" "$build/$task.log" |
+    grep -oE "\([0-9]+\)" | tr -d '()')
+  if [[ "$status" == PASS ]]; then
+    echo "PASS formal-$task (${elapsed:-?} s)" | tee -a "$results"
+  else
+    echo "FAIL formal-$task (${status:-no status}, ${elapsed:-?} s)" | tee -a "$results"
+    grep -E "failed assertion|Assert failed|ERROR|TIMEOUT|UNKNOWN" "$build/$task.log" | head -n 5 | sed 's/^/    /'
+  fi
+done

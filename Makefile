@@ -30,7 +30,7 @@ EXTRA_torus   := --hierarchical dv/tb/torus/fa_tb_torus.vlt
 EXTRA_mgmt    := --hierarchical dv/tb/mgmt/fa_tb_mgmt.vlt
 COMMON_TB     := $(sort $(wildcard dv/tb/common/*pkg.sv)) $(filter-out %pkg.sv,$(sort $(wildcard dv/tb/common/*.sv)))
 
-.PHONY: all ci lint elab test model synth clean results-reset summary benches
+.PHONY: all ci lint elab test formal model synth clean results-reset summary benches
 
 all: ci
 
@@ -39,6 +39,7 @@ ci: results-reset
 	-@$(MAKE) --no-print-directory lint
 	-@$(MAKE) --no-print-directory elab
 	-@$(MAKE) --no-print-directory test
+	-@$(MAKE) --no-print-directory formal
 	@dv/summary.sh $(RESULTS)
 
 results-reset:
@@ -92,6 +93,11 @@ test:
 	-@$(MAKE) --no-print-directory -k -j 3 $(BENCHES:%=$(BUILD)/%/tb) $(BUILD)/ref/selftest \
 	  > $(BUILD)/logs/prebuild.log 2>&1
 	@dv/run_tests.sh dv/tests.list $(BUILD) $(RESULTS)
+
+# Proofs on the reduced three-port router, one line per property
+FORMAL_TASKS := loss credit flush progress
+formal:
+	@formal/run.sh $(BUILD)/formal $(RESULTS) $(FORMAL_TASKS)
 
 # Murphi models of the flush protocol (outside CI)
 model:

@@ -126,10 +126,46 @@
   for (genvar k = 0; k < NumIn; k++) begin : g_helper
     localparam int unsigned P = in_port(k);
 
+    // The arrival-order queue holds every waiting slot once, except the one at
+    // the route stage
+    logic [NumSlots-1:0] queued;
+    logic [NumSlots-1:0] waiting_route;
+    logic                queue_ok;
+
+    always_comb begin
+      queued   = '0;
+      queue_ok = (32'(u_router.g_input[P].u_input_port.order_cnt_q) <= NumSlots);
+      for (int pos = 0; pos < NumSlots; pos++) begin
+        if (pos < int'(u_router.g_input[P].u_input_port.order_cnt_q)) begin
+          if (queued[u_router.g_input[P].u_input_port.order_q[pos]]) queue_ok = 1'b0;
+          queued[u_router.g_input[P].u_input_port.order_q[pos]] = 1'b1;
+          if (u_router.g_input[P].u_input_port.order_q[pos] >= SlotWidth'(NumSlots)) begin
+            queue_ok = 1'b0;
+          end
+        end
+      end
+      waiting_route = u_router.g_input[P].u_input_port.occ_q &
+          ~u_router.g_input[P].u_input_port.routed_q;
+      if (u_router.g_input[P].u_route_unit.take_q) begin
+        if (!waiting_route[u_router.g_input[P].u_route_unit.slot_q]) queue_ok = 1'b0;
+        if (queued[u_router.g_input[P].u_route_unit.slot_q]) queue_ok = 1'b0;
+        waiting_route[u_router.g_input[P].u_route_unit.slot_q] = 1'b0;
+      end
+      if (queued != waiting_route) queue_ok = 1'b0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n) assert property (queue_ok);
+    end
+
     always_ff @(posedge clk) begin
       if (rst_n) begin
         assert property ((u_router.g_input[P].u_input_port.routed_q &
                           ~u_router.g_input[P].u_input_port.occ_q) == '0);
+        for (int s = 0; s < NumSlots; s++) begin
+          assert property ((u_router.g_input[P].u_input_port.pend_q[s] != '0) ==
+                           u_router.g_input[P].u_input_port.routed_q[s]);
+        end
         if (u_router.g_input[P].u_route_unit.fixed_free_q) begin
           assert property (u_router.g_input[P].u_route_unit.token_q ||
                            u_router.g_input[P].u_route_unit.bad_type_q ||
@@ -383,8 +419,34 @@
     end
   end
 
+  // While the first flit waits, it is still queued ahead of the second one or
+  // is at the route stage
+  logic [NumIn-1:0] ahead;
+
+  for (genvar k = 0; k < NumIn; k++) begin : g_ahead
+    localparam int unsigned P = in_port(k);
+
+    always_comb begin
+      logic seen_second;
+      seen_second = 1'b0;
+      ahead[k] = u_router.g_input[P].u_route_unit.take_q &&
+          (u_router.g_input[P].u_route_unit.slot_q == sym_slot);
+      for (int pos = 0; pos < NumSlots; pos++) begin
+        if (pos < int'(u_router.g_input[P].u_input_port.order_cnt_q)) begin
+          if (u_router.g_input[P].u_input_port.order_q[pos] == sym_slot2) seen_second = 1'b1;
+          if ((u_router.g_input[P].u_input_port.order_q[pos] == sym_slot) && !seen_second) begin
+            ahead[k] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (rst_n && first_q) assert property (!t2_res);
+    if (rst_n && first_q) begin
+      assert property (!t2_res);
+      assert property (ahead[sym_in]);
+    end
   end
 `endif
 

@@ -9,8 +9,8 @@ mode prove
 timeout 400
 loss: depth 6
 credit: depth 6
-flush: depth 4
-progress: depth 24
+flush: depth 6
+progress: depth 17
 
 [engines]
 abc pdr

@@ -17,6 +17,8 @@ done
 wait
 
 # A proof passes only when sby reports PASS. Timeouts, errors and unknown results fail.
+# Tasks named in FA_FORMAL_KNOWN are open items of the README and are recorded as known.
+rc=0
 for task in "${tasks[@]}"; do
   status=$(head -n 1 "$build/$task/status" 2>/dev/null | cut -d' ' -f1)
   elapsed=$(grep -m 1 -oE "Elapsed clock time \[H:MM:SS \(secs\)\]: [0-9:]+ \([0-9]+\)" "$build/$task.log" |
@@ -24,7 +26,11 @@ for task in "${tasks[@]}"; do
   if [[ "$status" == PASS ]]; then
     echo "PASS formal-$task (${elapsed:-?} s)" | tee -a "$results"
   else
-    echo "FAIL formal-$task (${status:-no status}, ${elapsed:-?} s)" | tee -a "$results"
+    rc=1
+    label=FAIL
+    [[ " ${FA_FORMAL_KNOWN:-} " == *" $task "* ]] && label=FAIL-KNOWN
+    echo "$label formal-$task (${status:-no status}, ${elapsed:-?} s)" | tee -a "$results"
     grep -E "failed assertion|Assert failed|ERROR|TIMEOUT|UNKNOWN" "$build/$task.log" | head -n 5 | sed 's/^/    /'
   fi
 done
+exit $rc

@@ -29,7 +29,7 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
        leaves only on outputs that granted its input where its own branch is
        eligible.
      - ``mc_alloc.r1_case``, ``router.mixed_vc_zero_credit``, credit counter
-       assertions in ``fa_output_port_chk``
+       assertions in ``fa_output_port_chk``, ``make formal`` (``formal-credit``)
    * - R2
      - A spike departs in the cycle its token is absorbed, so two slots of one
        VC free in one cycle while the credit wire carries one pulse. A credit
@@ -37,7 +37,7 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
      - Deadlock
      - A return counter per VC sends one pulse per cycle while non-zero.
      - ``router.token_follows_spike`` with 1 and 8 initial credits, peer
-       credit conservation checks
+       credit conservation checks, ``make formal`` (``formal-credit``)
    * - R3
      - A timed-out remote read's late response completes a later read of the
        same address on another tile with the wrong data.
@@ -127,7 +127,7 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
      - No progress bound
      - A round-robin pointer per output and VC, and round robin between the
        requesting VCs.
-     - ``mc_alloc.starvation_case``
+     - ``mc_alloc.starvation_case``, ``make formal`` (``formal-progress``)
    * - S6
      - With the plan's emission rule a channel may send the token of step t+1
        before its router has retired step t. A router stuck on one output can
@@ -147,3 +147,76 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
        enabled ports. No hardware change.
      - ``make model`` (its variant without one tile must fail the two-step
        invariant)
+
+Formal proofs
+-------------
+
+``make formal`` proves four properties with SymbiYosys on the router built with
+the east, west and local ports, 2 slots per VC and a 4-word route table (see
+"Build options" in the interface specification). Each property is also written
+as concurrent assertions in the bound checkers, so every test checks it at full
+size. The harness holds the configuration at symbolic legal values from reset
+on: position, ring width (1 to 256, height 1), port enables and output credits
+(1 to 8). The outputs of the management unit are cut, so route table commands,
+management flits toward the local input and the responder's room are free in
+every cycle. The management unit itself is therefore not covered by the proofs,
+and the flush parity is never written, as lock C requires while a port is
+enabled. The neighbours and the core are free within these rules:
+
+* A neighbour sends on a VC only while it holds a credit of that VC, starting
+  from 1 or 2 credits (at most our pool), and may send any type on any VC,
+  including VC 3.
+* A neighbour returns a credit only for a flit it has received, with any
+  bubble bit.
+* The core keeps a beat and its data until ``inj_tready``. ``ej_tready`` is
+  free.
+
+The proofs follow one symbolic slot of one symbolic input (and, for progress,
+one symbolic output), so they hold for every slot without enumerating the pool.
+Further assertions in the harness (slot, queue, age matrix and route stage
+consistency) are proved together with each property and make it inductive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Proof
+     - Property
+     - Method and result
+   * - ``formal-loss``
+     - A flit written into a slot leaves once on every output its route result
+       names, with the branch's VC, and is on the link in the next cycle. The
+       slot is freed exactly when no branch is left. A result frees a slot
+       only for an absorbed token or a counted drop, and a branch removed by a
+       port disable is counted.
+     - LOSS_RESULT
+   * - ``formal-credit``
+     - Every credit counter of the east and west outputs stays within 0 and
+       its initial value, and no VC is sent without a credit. The neighbours'
+       counters toward our inputs never exceed their initial value, and a flit
+       sent with a credit always finds a slot. The local port's counters of the
+       local input obey the same rules.
+     - k-induction, depth 6, full proof
+   * - ``formal-flush``
+     - No token or release marker of parity p leaves on an output channel
+       while a routed spike of parity p has a branch there. Route results come
+       in arrival order, so a token sets its flag only after every flit that
+       arrived before it on its input is routed.
+     - k-induction, depth 6, full proof
+   * - ``formal-progress``
+     - A branch that is eligible in every cycle (a credit of its output VC, or
+       room at the local output, and no token or marker on that output)
+       leaves within N cycles.
+     - PROGRESS_RESULT
+
+We checked that each proof can fail. For each property a one-line fault was
+applied to a copy of the RTL, and SymbiYosys found a counterexample. These are
+deliberate test bugs and are not part of the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Proof
+     - Deliberate test bug
+MUTANT_ROWS

@@ -154,8 +154,30 @@
       if (queued != waiting_route) queue_ok = 1'b0;
     end
 
+    // Any two waiting VC2 flits are ordered by the age matrix, so one head is shown
+    logic age_ok;
+
+    always_comb begin
+      age_ok = 1'b1;
+      for (int a = 0; a < SlotsPerVc; a++) begin
+        for (int b = 0; b < SlotsPerVc; b++) begin
+          if ((a != b) && u_router.g_input[P].u_input_port.vc2_occ[a] &&
+              u_router.g_input[P].u_input_port.vc2_occ[b] &&
+              (u_router.g_input[P].u_input_port.vc2_older_q[a][b] ==
+               u_router.g_input[P].u_input_port.vc2_older_q[b][a])) begin
+            age_ok = 1'b0;
+          end
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
-      if (rst_n) assert property (queue_ok);
+      if (rst_n) begin
+        assert property (queue_ok);
+        assert property (age_ok);
+        assert property ((u_router.g_input[P].u_input_port.vc2_head &
+                          (u_router.g_input[P].u_input_port.vc2_head - 1'b1)) == '0);
+      end
     end
 
     always_ff @(posedge clk) begin
@@ -470,5 +492,22 @@
 
   always_ff @(posedge clk) begin
     if (rst_n) assert property (32'(wait_q) < ProgressBound);
+  end
+`endif
+
+`ifdef FA_COVER
+  // Reachability of the traffic the proofs are about, so that no assumption
+  // makes them vacuous
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover property (out_valid[PortEast] && (out_vc[PortEast] == VcWidth'(Vc0)));
+      cover property (out_valid[PortWest] && (out_vc[PortWest] == VcWidth'(Vc2)));
+      cover property (u_router.tok.valid[PortEast] || u_router.tok.valid[PortWest]);
+      cover property (u_router.tok.valid[PortLocal]);
+      cover property (t_dep && (t_depart[PortEast] || t_depart[PortWest]) && t_depart[PortLocal]);
+      cover property (in_credit[PortWest] != '0);
+      cover property (u_router.g_output[PortEast].u_output_port.count[Vc0] == '0 &&
+                      u_router.g_output[PortEast].u_output_port.enabled_q);
+    end
   end
 `endif

@@ -1,9 +1,11 @@
 // Formal harness of the reduced router: east, west and local ports
 //
-// The neighbours, the core and software are free inputs, held to the link,
-// AXI4-Stream and APB rules of the specification. Software programs the
-// router through APB from symbolic values and then only touches the route
-// table. One property group is compiled per proof, selected by a define.
+// The neighbours and the core are free inputs, held to the link and
+// AXI4-Stream rules of the specification. The sby script cuts the outputs of
+// the management unit, so configuration, route table commands, management
+// flits toward the local input and responder room are free as well, and we
+// hold the configuration at symbolic legal values. One property group is
+// compiled per proof, selected by a define.
 
 module fa_formal_top
   import fa_pkg::*;
@@ -27,13 +29,6 @@ module fa_formal_top
     input logic                 inj_tvalid,
     input logic [FlitWidth-1:0] inj_tdata,
     input logic                 ej_tready,
-
-    // Software after bring-up: route table accesses
-    input logic                      apb_start,
-    input logic                      apb_write,
-    input logic [TableWordWidth-1:0] apb_word,
-    input logic [     DataWidth-1:0] apb_data,
-    input logic [               3:0] apb_strb,
 
     // Configuration and tracked slot, held after the first cycle
     input logic [SymWidth-1:0] sym_bits
@@ -228,88 +223,22 @@ module fa_formal_top
       .pslverr         (pslverr)
   );
 
-  // Software: five bring-up writes, then route table accesses at any time
-  localparam int unsigned BringUpWrites = 5;
+  // APB stays idle, because the management unit is cut
+  assign psel    = 1'b0;
+  assign penable = 1'b0;
+  assign pwrite  = 1'b0;
+  assign paddr   = '0;
+  assign pwdata  = '0;
+  assign pstrb   = '0;
 
-  logic [                 2:0] apb_step_q;
-  logic                        apb_busy_q;
-  logic                        apb_access_q;
-  logic [    RegAddrWidth-1:0] apb_addr_q;
-  logic [       DataWidth-1:0] apb_data_q;
-  logic [                 3:0] apb_strb_q;
-  logic                        apb_write_q;
-  logic [    RegAddrWidth-1:0] step_addr;
-  logic [       DataWidth-1:0] step_data;
-  logic [                 3:0] step_strb;
+  // The neighbours start one cycle after reset
   logic [NumTorus-1:0][CreditWidth-1:0] credits_word;
 
-  assign env_on = (apb_step_q == 3'(BringUpWrites));
   assign credits_word = {CreditWidth'(MaxCredits), CreditWidth'(MaxCredits), sym_credits};
 
-  always_comb begin
-    step_addr = RegCtrl;
-    step_data = 32'd1;
-    step_strb = 4'b0001;
-    unique case (apb_step_q)
-      3'd0: begin
-        step_addr = RegPosition;
-        step_data = {16'd0, 8'd0, sym_x};
-        step_strb = 4'b0011;
-      end
-      3'd1: begin
-        step_addr = RegSize;
-        step_data = {16'd0, 8'd0, sym_width_m1};
-        step_strb = 4'b0011;
-      end
-      3'd2: begin
-        step_addr = RegCredits;
-        step_data = {16'd0, credits_word};
-        step_strb = 4'b0011;
-      end
-      3'd3: begin
-        step_addr = RegPortEnable;
-        step_data = {30'd0, sym_port_en};
-      end
-      default: ;
-    endcase
-  end
+  always_ff @(posedge clk) env_on <= rst_n;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      apb_step_q   <= '0;
-      apb_busy_q   <= 1'b0;
-      apb_access_q <= 1'b0;
-    end else if (!apb_busy_q) begin
-      if (!env_on) begin
-        apb_busy_q  <= 1'b1;
-        apb_addr_q  <= step_addr;
-        apb_data_q  <= step_data;
-        apb_strb_q  <= step_strb;
-        apb_write_q <= 1'b1;
-      end else if (apb_start) begin
-        apb_busy_q  <= 1'b1;
-        apb_addr_q  <= RegTableBase | RegAddrWidth'(apb_word);
-        apb_data_q  <= apb_data;
-        apb_strb_q  <= apb_strb;
-        apb_write_q <= apb_write;
-      end
-    end else if (!apb_access_q) begin
-      apb_access_q <= 1'b1;
-    end else if (pready) begin
-      apb_busy_q   <= 1'b0;
-      apb_access_q <= 1'b0;
-      if (!env_on) apb_step_q <= apb_step_q + 1'b1;
-    end
-  end
-
-  assign psel    = apb_busy_q;
-  assign penable = apb_access_q;
-  assign pwrite  = apb_write_q;
-  assign paddr   = {apb_addr_q, 2'b00};
-  assign pwdata  = apb_data_q;
-  assign pstrb   = apb_strb_q;
-
-  // Configuration after bring-up
+  // Configuration
   cfg_t cfg;
   cfg_t cfg_expected;
 
@@ -324,13 +253,12 @@ module fa_formal_top
     cfg_expected.init_credits = credits_word;
   end
 
-  // Software changes no configuration register after bring-up, and the ports
-  // have seen their enable
+  // The configuration holds legal symbolic values from reset on, and the flush
+  // parity is never written, as lock C requires while ports are enabled
   always_comb begin
-    if (rst_n && env_on) begin
+    if (rst_n) begin
       assume (cfg == cfg_expected);
-      assume (u_router.g_output[PortEast].u_output_port.enabled_q == sym_port_en[0]);
-      assume (u_router.g_output[PortWest].u_output_port.enabled_q == sym_port_en[1]);
+      assume (!u_router.flush_csr.wr_valid);
     end
   end
 
@@ -349,21 +277,6 @@ module fa_formal_top
 
   always_comb begin
     if (inj_wait_q) assume (inj_tvalid && (inj_tdata == inj_data_q));
-  end
-
-  // Management writes from the neighbours go to the route table only, because
-  // a write to any other register could change the configuration in flight
-  for (genvar p = 0; p < NumX; p++) begin : g_mgmt_in
-    mgmt_flit_t arriving;
-
-    assign arriving = east_west_in_flit[p];
-
-    always_comb begin
-      if (east_west_in_valid[p] && (east_west_in_vc[p] == VcWidth'(Vc2)) &&
-          (arriving.ftype == FlitWrite)) begin
-        assume (arriving.addr >= RegTableBase);
-      end
-    end
   end
 
   // Neighbours' credit counters toward our inputs, and their view of our outputs.

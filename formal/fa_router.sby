@@ -3,27 +3,34 @@ loss
 credit
 flush
 progress
+cover
 
 [options]
-mode prove
-timeout 400
+~cover: mode prove
+cover: mode cover
+cover: depth 16
+timeout 420
 loss: depth 6
 credit: depth 6
 flush: depth 6
 progress: depth 17
 
 [engines]
-abc pdr
 smtbmc yices
 
 [script]
 loss: read_slang -D FA_PROP_LOSS -I . -f rtl/fa_router.f fa_formal_top.sv --top fa_formal_top
 credit: read_slang -D FA_PROP_CREDIT -I . -f rtl/fa_router.f fa_formal_top.sv --top fa_formal_top
 flush: read_slang -D FA_PROP_FLUSH -I . -f rtl/fa_router.f fa_formal_top.sv --top fa_formal_top
+cover: read_slang -D FA_COVER -I . -f rtl/fa_router.f fa_formal_top.sv --top fa_formal_top
 progress: read_slang -D FA_PROP_PROGRESS -I . -f rtl/fa_router.f fa_formal_top.sv --top fa_formal_top
 prep -top fa_formal_top
 memory_map
 opt -fast
+cutpoint w:u_router.cfg w:u_router.minj.valid w:u_router.minj.flit w:u_router.mq.room
+cutpoint w:u_router.flush_csr.wr_valid w:u_router.flush_csr.wr_parity w:u_router.table_port*.req_*
+cutpoint w:pready
+opt_clean
 
 [files]
 rtl ../rtl

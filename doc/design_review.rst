@@ -189,7 +189,7 @@ consistency) are proved together with each property and make it inductive.
        slot is freed exactly when no branch is left. A result frees a slot
        only for an absorbed token or a counted drop, and a branch removed by a
        port disable is counted.
-     - LOSS_RESULT
+     - k-induction, depth 6, full proof
    * - ``formal-credit``
      - Every credit counter of the east and west outputs stays within 0 and
        its initial value, and no VC is sent without a credit. The neighbours'

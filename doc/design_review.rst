@@ -219,4 +219,15 @@ deliberate test bugs and are not part of the design.
 
    * - Proof
      - Deliberate test bug
-MUTANT_ROWS
+   * - ``formal-loss``
+     - ``fa_input_port``: a slot is also freed in the cycle it sends a branch
+       (``slot_free[s] = (pend_d[s] == '0) || dep_hit[s];``), which loses its
+       other branches. Failed in step 7.
+   * - ``formal-credit``
+     - ``fa_output_port``: every VC reports a credit
+       (``assign out.cred_avail[v] = 1'b1;``). Failed in step 6.
+   * - ``formal-flush``
+     - ``fa_flush_unit``: a torus channel ignores waiting spikes
+       (``waiting[port*2+vc] = 1'b0;``). Failed in step 7.
+   * - ``formal-progress``
+     - PROGRESS_MUTANT

@@ -16,14 +16,15 @@ module fa_formal_alloc
 ) (
     input logic clk,
 
-    input logic [NumPorts-1:0][NumSlots-1:0][NumPorts-1:0] pend,
-    input logic [NumPorts-1:0][NumSlots-1:0][NumTorus-1:0] vc1,
-    input logic [NumPorts-1:0]                             vc2_resp,
-    input logic [NumTorus-1:0][  NumVcs-1:0]               cred_avail,
-    input logic [NumTorus-1:0]                             cred_nonmark,
-    input logic                                            ej_room,
-    input logic                                            mq_room,
-    input logic [NumPorts-1:0]                             tok_valid,
+    // Slot state and room of the east, west and local ports
+    input logic [2:0][NumSlots-1:0][2:0] pend_in,
+    input logic [2:0][NumSlots-1:0][1:0] vc1_in,
+    input logic [2:0]                    vc2_resp_in,
+    input logic [1:0][  NumVcs-1:0]      cred_avail_in,
+    input logic [1:0]                    cred_nonmark_in,
+    input logic                          ej_room,
+    input logic                          mq_room,
+    input logic [2:0]                    tok_valid_in,
 
     // Tracked branch, held after the first cycle
     input logic [          1:0] sym_in,
@@ -37,6 +38,35 @@ module fa_formal_alloc
   function automatic int unsigned port_of(input int unsigned index);
     return (index < 2) ? index : PortLocal;
   endfunction
+
+  // North and south do not exist, so their inputs are constant
+  logic [NumPorts-1:0][NumSlots-1:0][NumPorts-1:0] pend;
+  logic [NumPorts-1:0][NumSlots-1:0][NumTorus-1:0] vc1;
+  logic [NumPorts-1:0]                             vc2_resp;
+  logic [NumTorus-1:0][  NumVcs-1:0]               cred_avail;
+  logic [NumTorus-1:0]                             cred_nonmark;
+  logic [NumPorts-1:0]                             tok_valid;
+
+  always_comb begin
+    pend         = '0;
+    vc1          = '0;
+    vc2_resp     = '0;
+    cred_avail   = '0;
+    cred_nonmark = '0;
+    tok_valid    = '0;
+    for (int k = 0; k < 3; k++) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        for (int m = 0; m < 3; m++) begin
+          pend[port_of(k)][s][port_of(m)] = pend_in[k][s][m];
+        end
+        vc1[port_of(k)][s][1:0] = vc1_in[k][s];
+      end
+      vc2_resp[port_of(k)]  = vc2_resp_in[k];
+      tok_valid[port_of(k)] = tok_valid_in[k];
+    end
+    cred_avail[1:0]   = cred_avail_in;
+    cred_nonmark[1:0] = cred_nonmark_in;
+  end
 
   // Reset in the first cycle only
   logic init_q = 1'b1;
@@ -81,7 +111,7 @@ module fa_formal_alloc
       .xbar (xbar)
   );
 
-  // North and south do not exist, and an input shows at most one VC2 slot
+  // An input shows at most one VC2 slot
   logic [SlotsPerVc-1:0] vc2_shown[NumPorts];
 
   always_comb begin
@@ -90,14 +120,7 @@ module fa_formal_alloc
         vc2_shown[p][k] = (pend[p][Vc2Base+k] != '0);
       end
       assume ((vc2_shown[p] & (vc2_shown[p] - 1'b1)) == '0);
-      if (p == PortNorth || p == PortSouth) assume (pend[p] == '0);
-      for (int s = 0; s < NumSlots; s++) begin
-        assume (pend[p][s][PortNorth] == 1'b0 && pend[p][s][PortSouth] == 1'b0);
-      end
     end
-    assume (cred_avail[PortNorth] == '0 && cred_avail[PortSouth] == '0);
-    assume (!cred_nonmark[PortNorth] && !cred_nonmark[PortSouth]);
-    assume (!tok_valid[PortNorth] && !tok_valid[PortSouth]);
   end
 
   // Tracked branch

@@ -139,16 +139,23 @@ module fa_input_port_chk
     a_routed_has_branch :
     assert property (disable iff (!rst_n) routed_q[s] |-> pend_q[s] != '0);
 
+    // The last cycle's departures and remaining branches, kept in registers
+    logic [NumPorts-1:0] left_q;
+    logic [NumPorts-1:0] kept_q;
+    logic                kept_valid_q;
+
+    always_ff @(posedge clk) begin
+      left_q       <= left;
+      kept_q       <= pend_q[s] & ~out_off & ~left;
+      kept_valid_q <= rst_n && port_on && routed_q[s] && ((pend_q[s] & ~out_off & ~left) != '0);
+    end
+
     a_branch_once :
-    assert property (disable iff (!rst_n || !port_on) left != '0 |=> (pend_q[s] & $past(
-        left
-    )) == '0);
+    assert property (disable iff (!rst_n || !port_on) (pend_q[s] & left_q) == '0);
 
     a_kept_until_done :
-    assert property (disable iff (!rst_n) port_on && routed_q[s] &&
-        ((pend_q[s] & ~out_off & ~left) != '0) |=> routed_q[s] && pend_q[s] == $past(
-        pend_q[s] & ~out_off & ~left
-    ));
+    assert property (disable iff (!rst_n || !port_on) kept_valid_q |-> routed_q[s] &&
+        pend_q[s] == kept_q);
   end
 
   // The route unit takes flits in arrival order, across all VCs

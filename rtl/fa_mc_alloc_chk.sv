@@ -8,7 +8,7 @@ module fa_mc_alloc_chk
     localparam int unsigned NumSlots = NumVcs * SlotsPerVc,
     localparam int unsigned SlotWidth = $clog2(NumSlots),
     // verilator lint_on VARHIDDEN
-    parameter int unsigned ProgressBound = 64
+    parameter int unsigned ProgressBound = 1024
 ) (
     input logic                               clk,
     input logic                               rst_n,

@@ -206,8 +206,32 @@ consistency) are proved together with each property and make it inductive.
    * - ``formal-progress``
      - A branch that is eligible in every cycle (a credit of its output VC, or
        room at the local output, and no token or marker on that output)
-       leaves within N cycles.
-     - PROGRESS_RESULT
+       leaves within N = 16 cycles. This proof runs on the allocator of the
+       reduced build with its slot state, credits, tokens and room free, held
+       only by two input-port rules that the loss proof establishes on the
+       router (a pending branch stays until it leaves, and an input shows at
+       most one VC2 slot).
+     - Not closed. k-induction at depth 17 does not finish within the
+       420 s limit, so ``make formal`` reports a known failure.
+
+``make formal`` also runs ``formal-cover``, which must reach a spike on east
+VC0, a management flit on west, a token on a torus output, a release marker, a
+slot leaving on a torus output and the local output together, a credit return
+and an east VC0 counter at zero. All are reached within 6 cycles of reset, so
+the assumptions leave the proved traffic possible.
+
+The bound N = 16 for the reduced build is the value the progress proof is
+meant to confirm, not a derived figure. The slot round robin gives a factor of
+4, because at most 3 other spike slots of the input compete for the same output
+and VC, and the slot pointer passes each of them once before it reaches the
+tracked slot. The number of cycles between two selections of that output and VC
+by the input depends on the output's VC and input pointers and the input's
+accept pointer together, and we have not bounded it by hand. A bounded search
+from reset on the router found a spike from west that waited 10 cycles for the
+local output while the output served the east input and the other slots of the
+west input, so N is at least 11. The
+allocator checker applies a bound of 1,024 cycles at full size in every test.
+That figure is a simulation check and is not proved.
 
 We checked that each proof can fail. For each property a one-line fault was
 applied to a copy of the RTL, and SymbiYosys found a counterexample. These are

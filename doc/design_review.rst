@@ -189,7 +189,7 @@ consistency) are proved together with each property and make it inductive.
        slot is freed exactly when no branch is left. A result frees a slot
        only for an absorbed token or a counted drop, and a branch removed by a
        port disable is counted.
-     - k-induction, depth 6, full proof
+     - k-induction, depth 3, full proof
    * - ``formal-credit``
      - Every credit counter of the east and west outputs stays within 0 and
        its initial value, and no VC is sent without a credit. The neighbours'
@@ -212,7 +212,7 @@ consistency) are proved together with each property and make it inductive.
        router (a pending branch stays until it leaves, and an input shows at
        most one VC2 slot).
      - Not closed. k-induction at depth 17 does not finish within the
-       420 s limit, so ``make formal`` reports a known failure.
+       480 s limit, so ``make formal`` reports a known failure.
 
 ``make formal`` also runs ``formal-cover``, which must reach a spike on east
 VC0, a management flit on west, a token on a torus output, a release marker, a

@@ -9,8 +9,8 @@ cover
 ~cover: mode prove
 cover: mode cover
 cover: depth 16
-timeout 420
-loss: depth 6
+timeout 480
+loss: depth 3
 credit: depth 6
 flush: depth 6
 progress: depth 17

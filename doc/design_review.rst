@@ -234,8 +234,9 @@ allocator checker applies a bound of 1,024 cycles at full size in every test.
 That figure is a simulation check and is not proved.
 
 We checked that each proof can fail. For each property a one-line fault was
-applied to a copy of the RTL, and SymbiYosys found a counterexample. These are
-deliberate test bugs and are not part of the design.
+applied to a copy of the RTL, and a bounded search from reset with the same
+harness (SymbiYosys in bmc mode) found a counterexample. These are deliberate
+test bugs and are not part of the design.
 
 .. list-table::
    :header-rows: 1
@@ -254,4 +255,6 @@ deliberate test bugs and are not part of the design.
      - ``fa_flush_unit``: a torus channel ignores waiting spikes
        (``waiting[port*2+vc] = 1'b0;``). Failed in step 7.
    * - ``formal-progress``
-     - PROGRESS_MUTANT
+     - ``fa_mc_alloc``: the slot pointers stay at slot 0
+       (``slot_mask[i][o][v] <= '0;``), so lower slots always win. Failed in
+       step 18 with a wait of 16 cycles.

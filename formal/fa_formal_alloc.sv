@@ -152,19 +152,19 @@ module fa_formal_alloc
     for (genvar m = 0; m < NumIn; m++) begin : g_out
       localparam int unsigned O = port_of(m);
 
-      assign view_pend[k][m]     = pend[P][sym_slot][O];
+      assign view_pend[k][m] = pend[P][sym_slot][O];
       assign view_eligible[k][m] = u_alloc.branch_eligible[P][O][sym_slot];
       assign view_left[k][m]     = slot[P].sel_valid && (slot[P].sel_slot == sym_slot) &&
           slot[P].depart[O];
     end
   end
 
-  logic                 t_pend;
-  logic                 t_eligible;
-  logic                 t_left;
-  logic [NumTorus-1:0]  t_vc1;
-  logic                 held_q;
-  logic [NumTorus-1:0]  held_vc1_q;
+  logic                t_pend;
+  logic                t_eligible;
+  logic                t_left;
+  logic [NumTorus-1:0] t_vc1;
+  logic                held_q;
+  logic [NumTorus-1:0] held_vc1_q;
 
   assign t_pend     = view_pend[sym_in][sym_out];
   assign t_eligible = view_eligible[sym_in][sym_out];

@@ -14,16 +14,18 @@ module fa_formal_top
     parameter int unsigned TableDepth = 4,
     parameter int unsigned ProgressBound = 16,
     localparam int unsigned SymWidth = 2 * fa_pkg::CoordWidth + 2 + 4 * fa_pkg::CreditWidth + 4 +
-        2 * $clog2(fa_pkg::NumVcs * SlotsPerVc)
+        2 * $clog2(
+        fa_pkg::NumVcs * SlotsPerVc
+    )
 ) (
     input logic clk,
 
     // Neighbours on the east and west links
-    input logic [        1:0]                east_west_in_valid,
-    input logic [        1:0][  VcWidth-1:0] east_west_in_vc,
-    input logic [        1:0][FlitWidth-1:0] east_west_in_flit,
-    input logic [        1:0][   NumVcs-1:0] east_west_out_credit,
-    input logic [        1:0]                east_west_out_bubble,
+    input logic [1:0]                east_west_in_valid,
+    input logic [1:0][  VcWidth-1:0] east_west_in_vc,
+    input logic [1:0][FlitWidth-1:0] east_west_in_flit,
+    input logic [1:0][   NumVcs-1:0] east_west_out_credit,
+    input logic [1:0]                east_west_out_bubble,
 
     // Core
     input logic                 inj_tvalid,
@@ -50,15 +52,15 @@ module fa_formal_top
 
   // Symbolic constants: free in the first cycle, then held
   typedef struct packed {
-    logic [CoordWidth-1:0]                  x;
-    logic [CoordWidth-1:0]                  width_m1;
-    logic [NumX-1:0]                        port_en;
-    logic [NumX-1:0][CreditWidth-1:0]       credits;
-    logic [NumX-1:0][CreditWidth-1:0]       up_credits;
-    logic [1:0]                             in_sel;
-    logic [$clog2(NumVcs*SlotsPerVc)-1:0]   slot;
-    logic [$clog2(NumVcs*SlotsPerVc)-1:0]   slot2;
-    logic [1:0]                             out_sel;
+    logic [CoordWidth-1:0]                x;
+    logic [CoordWidth-1:0]                width_m1;
+    logic [NumX-1:0]                      port_en;
+    logic [NumX-1:0][CreditWidth-1:0]     credits;
+    logic [NumX-1:0][CreditWidth-1:0]     up_credits;
+    logic [1:0]                           in_sel;
+    logic [$clog2(NumVcs*SlotsPerVc)-1:0] slot;
+    logic [$clog2(NumVcs*SlotsPerVc)-1:0] slot2;
+    logic [1:0]                           out_sel;
   } sym_t;
 
   sym_t sym;
@@ -109,35 +111,35 @@ module fa_formal_top
   end
 
   // Router under proof
-  logic [NumTorus-1:0]                in_valid;
-  logic [NumTorus-1:0][  VcWidth-1:0] in_vc;
-  logic [NumTorus-1:0][FlitWidth-1:0] in_flit;
-  logic [NumTorus-1:0][   NumVcs-1:0] in_credit;
-  logic [NumTorus-1:0]                in_bubble;
-  logic [NumTorus-1:0]                out_valid;
-  logic [NumTorus-1:0][  VcWidth-1:0] out_vc;
-  logic [NumTorus-1:0][FlitWidth-1:0] out_flit;
-  logic [NumTorus-1:0][   NumVcs-1:0] out_credit;
-  logic [NumTorus-1:0]                out_bubble;
+  logic [ NumTorus-1:0]                in_valid;
+  logic [ NumTorus-1:0][  VcWidth-1:0] in_vc;
+  logic [ NumTorus-1:0][FlitWidth-1:0] in_flit;
+  logic [ NumTorus-1:0][   NumVcs-1:0] in_credit;
+  logic [ NumTorus-1:0]                in_bubble;
+  logic [ NumTorus-1:0]                out_valid;
+  logic [ NumTorus-1:0][  VcWidth-1:0] out_vc;
+  logic [ NumTorus-1:0][FlitWidth-1:0] out_flit;
+  logic [ NumTorus-1:0][   NumVcs-1:0] out_credit;
+  logic [ NumTorus-1:0]                out_bubble;
 
-  logic                               inj_tready;
-  logic                               ej_tvalid;
-  logic [       FlitWidth-1:0]        ej_tdata;
-  logic                               release_strobe;
-  logic                               release_parity;
+  logic                                inj_tready;
+  logic                                ej_tvalid;
+  logic [FlitWidth-1:0]                ej_tdata;
+  logic                                release_strobe;
+  logic                                release_parity;
 
-  logic                               psel;
-  logic                               penable;
-  logic                               pwrite;
-  logic [                13:0]        paddr;
-  logic [       DataWidth-1:0]        pwdata;
-  logic [                 3:0]        pstrb;
-  logic [       DataWidth-1:0]        prdata;
-  logic                               pready;
-  logic                               pslverr;
+  logic                                psel;
+  logic                                penable;
+  logic                                pwrite;
+  logic [         13:0]                paddr;
+  logic [DataWidth-1:0]                pwdata;
+  logic [          3:0]                pstrb;
+  logic [DataWidth-1:0]                prdata;
+  logic                                pready;
+  logic                                pslverr;
 
-  logic                               env_on;
-  logic                               env_live_q;
+  logic                                env_on;
+  logic                                env_live_q;
 
   // Neighbours send only once bring-up is over, and the absent ports stay quiet
   for (genvar p = 0; p < NumTorus; p++) begin : g_pins
@@ -327,6 +329,6 @@ module fa_formal_top
     end
   end
 
-`include "fa_formal_props.svh"
+  `include "fa_formal_props.svh"
 
 endmodule

@@ -229,9 +229,10 @@ by the input depends on the output's VC and input pointers and the input's
 accept pointer together, and we have not bounded it by hand. A bounded search
 from reset on the router found a spike from west that waited 10 cycles for the
 local output while the output served the east input and the other slots of the
-west input, so N is at least 11. The
-allocator checker applies a bound of 1,024 cycles at full size in every test.
-That figure is a simulation check and is not proved.
+west input, so N is at least 11. The allocator checker applies a bound of
+1,024 cycles at full size in every test. That figure is a simulation check and
+is not proved. A first bound of 64 failed in ``mc_alloc.eligibility``, whose
+random slot state makes some branches wait longer than 64 cycles at full size.
 
 We checked that each proof can fail. For each property a one-line fault was
 applied to a copy of the RTL, and a bounded search from reset with the same

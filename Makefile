@@ -39,7 +39,7 @@ EXTRA_torus   := --hierarchical dv/tb/torus/fa_tb_torus.vlt
 EXTRA_mgmt    := --hierarchical dv/tb/mgmt/fa_tb_mgmt.vlt
 COMMON_TB     := $(sort $(wildcard dv/tb/common/*pkg.sv)) $(filter-out %pkg.sv,$(sort $(wildcard dv/tb/common/*.sv)))
 
-.PHONY: all ci lint elab test coverage model synth clean results-reset summary benches
+.PHONY: all ci lint elab test coverage formal model synth clean results-reset summary benches
 
 all: ci
 
@@ -48,6 +48,7 @@ ci: results-reset
 	-@$(MAKE) --no-print-directory lint
 	-@$(MAKE) --no-print-directory elab
 	-@$(MAKE) --no-print-directory coverage
+	-@$(MAKE) --no-print-directory formal
 	@dv/summary.sh $(RESULTS)
 
 results-reset:
@@ -107,6 +108,12 @@ test:
 COVER_BENCHES := router
 coverage: test
 	@dv/coverage/report.sh $(BUILD)/coverage $(RESULTS) "$(COVER_BENCHES)"
+
+# Proofs on the reduced three-port router, one line per property, and the
+# reachability covers of its harness. The progress proof is a known open item.
+FORMAL_TASKS := loss credit flush progress cover
+formal:
+	@FA_FORMAL_KNOWN="progress" formal/run.sh $(BUILD)/formal $(RESULTS) $(FORMAL_TASKS)
 
 # Murphi models of the flush protocol and of VC2 flow control (outside CI)
 model:

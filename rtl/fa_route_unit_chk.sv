@@ -3,7 +3,13 @@
 module fa_route_unit_chk
   import fa_pkg::*;
 #(
-    parameter int unsigned PortId = 0
+    parameter int unsigned PortId = 0,
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc,
+    localparam int unsigned NumSlots = NumVcs * SlotsPerVc,
+    localparam int unsigned SlotWidth = $clog2(NumSlots),
+    localparam int unsigned SlotIdxWidth = $clog2(SlotsPerVc)
+    // verilator lint_on VARHIDDEN
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -66,6 +72,10 @@ module fa_route_unit_chk
   a_free_xor_branch :
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid |-> res_free == (res_branch == '0));
+  a_free_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_free |-> tok_valid || err[ErrNoBranch] != '0 || err[ErrBadType] != '0 ||
+      err[ErrDeadChannel] != '0 || err[ErrUndeliverable] != '0);
   a_vc2_single :
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid && pool >= VcWidth'(Vc2) |-> $onehot0(
@@ -139,7 +149,8 @@ module fa_route_unit_chk
 endmodule
 
 bind fa_route_unit fa_route_unit_chk #(
-    .PortId(PortId)
+    .PortId    (PortId),
+    .SlotsPerVc(SlotsPerVc)
 ) u_route_unit_chk (
     .clk       (clk),
     .rst_n     (rst_n),

@@ -39,6 +39,7 @@ ci: results-reset
 	-@$(MAKE) --no-print-directory lint
 	-@$(MAKE) --no-print-directory elab
 	-@$(MAKE) --no-print-directory test
+	-@$(MAKE) --no-print-directory mutants
 	@dv/summary.sh $(RESULTS)
 
 results-reset:
@@ -113,11 +114,12 @@ synth:
 	@grep -A3 "Chip area for module" $(BUILD)/syn/reports/asap7/fa_router/base/synth_stat.txt | head -3
 	@grep -E "^ +[0-9]+ +[0-9.E+]+ cells" $(BUILD)/syn/reports/asap7/fa_router/base/synth_stat.txt | head -1
 
-# Mutation table rows, each applied to a copy of the tree (outside CI)
+# Mutation table rows, each applied to its own copy of the tree, side by side
+MUTANT_JOBS ?= 8
 .PHONY: mutants
 mutants:
-	@mkdir -p $(BUILD)/mutants
-	@dv/mutants/run.sh -b $(BUILD)/mutants -r $(RESULTS)
+	@mkdir -p $(BUILD)
+	@dv/mutants/run.sh -b $(BUILD) -j $(MUTANT_JOBS) -r $(RESULTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,154 +1,98 @@
 #!/usr/bin/env bash
-# Draws the one-line RTL faults of the mutation table
+# Draws one-line RTL faults into the mutation table
 #
-#   draw.sh                      draw the table, or top it up to 15 control and 15 data rows
-#   draw.sh --candidates         list every fault that the operator list gives
-#   draw.sh --remove ID REASON   take a row out (REASON is no-build or line-gone)
+#   draw.sh [SEED]   add rows until the table holds 15 control and 15 data rows
+#   draw.sh -l       list every fault that the operators give
 set -euo pipefail
 export LC_ALL=C
+cd "$(dirname "$0")/../.."
 
-root=$(cd "$(dirname "$0")/../.." && pwd)
-cd "$root"
-
-seed=fa-mutants-1
 table=dv/mutants/mutants.tsv
 per_kind=15
+seed=${1:-fa-mutants-1}
+units=$(ls rtl/fa_*.sv | grep -Ev '/fa_(pkg|router|sram_sp)\.sv$|_(if|chk)\.sv$')
 
-# Unit files. fa_sram_sp.sv is left out because the shipped table size
-# elaborates only its macro instance, so its behavioural array never runs.
-units=$(ls rtl/fa_*.sv | grep -v -e '/fa_pkg\.sv$' -e '_if\.sv$' -e '_chk\.sv$' \
-  -e '/fa_router\.sv$' -e '/fa_sram_sp\.sv$')
-
-# Seeded byte stream for shuf, so that every draw can be repeated
+# Seeded byte stream, so that a draw can be repeated
 stream() {
   openssl enc -aes-256-ctr -pass "pass:$1" -nosalt -md sha256 < /dev/zero 2> /dev/null
 }
 
-# Test expected to catch a fault, by unit. The allocator and the crossbar have
-# their own bench, and so do the route unit and its table.
-default_test() {
-  case $1 in
-    fa_mc_alloc | fa_crossbar) echo mc_alloc.eligibility.1 ;;
-    fa_route_unit | fa_route_table) echo route_unit.rules.1 ;;
-    *) echo router.random_traffic.1 ;;
-  esac
+# Faults: file, line, kind, operator, old text, new text. A fault sits on the
+# driving side of a statement (a condition, a return or the right side of an
+# assignment), because one on the left side mostly leaves a net undriven.
+faults() {
+  awk '
+    BEGIN {
+      n = split("eq ne and or le lt gt ge add sub zero one not inv bor band", name)
+      split("== != && || <= < > >= + - 1'"'"'b0 1'"'"'b1 ! ~ | &", from)
+      split("!= == || && < <= >= > - + 1'"'"'b1 1'"'"'b0 _ _ & |", to)
+      # Context of each token, so that == is not read inside <=, & inside && and so on
+      split("[=!<>],= ,=  &,& |,| <,= <,[<=] [>=-],[>=] >,= [+],[+:=] -,[->:=] " \
+            "[0-9A-Za-z_'"'"'],[0-9_] [0-9A-Za-z_'"'"'],[0-9_] ,=  [\\^],[&|^] [|~],[|=>-] [&~],[&=]", context, " ")
+    }
+    function trim(s) { gsub(/^[ \t]+|[ \t]+$/, "", s); return s }
+    function kind_of(s) {
+      return s ~ /valid|ready|take|grant|accept|enable|_en|live|cred|mark|bubble|full|empty|push|pop|busy|pend|done|start|mask|tok|hold|hit|head|occ|sel|clear|refused|release|free|lock|state|rr_|_ok/ ? "control" : "data"
+    }
+    function emit(op, text) { printf "%s\t%d\t%s\t%s\t%s\t%s\n", FILENAME, FNR, kind, op, trim($0), trim(text) }
+    {
+      code = $0
+      sub(/[ \t]*\/\/.*/, "", code)
+      if (code ~ /^[ \t]*function[ \t]/) { function_name = code; sub(/[ \t]*\(.*/, "", function_name) }
+      if (code ~ /[$"`]/ || code ~ /^[ \t]*(logic|input|output|localparam|parameter|typedef|function|for|always)[ (\t]/) next
+      if (match(code, /^[ \t]*(end[ \t]+)?(else[ \t]+)?(if|case)[ \t]*\(/)) { kind = "control"; at = RLENGTH }
+      else if (match(code, /^[ \t]*return[ \t]/)) { kind = kind_of(function_name); at = RLENGTH }
+      else if (match(code, /^[ \t]*(assign[ \t]+)?[A-Za-z_][A-Za-z0-9_.]*(\[[^]=]*\])*[ \t]*(<=|=|\+=)[^=]/)) {
+        target = substr(code, 1, RLENGTH)
+        at = RLENGTH - 1
+        kind = kind_of(target)
+      } else next
+      for (k = 1; k <= n; k++) {
+        split(context[k], around, ",")
+        len = length(from[k])
+        for (p = at + 1; p <= length(code) - len + 1; p++) {
+          before = substr(code, p - 1, 1); after = substr(code, p + len, 1)
+          if (substr(code, p, len) != from[k]) continue
+          if (around[1] != "" && before ~ "^" around[1] "$") continue
+          if (around[2] != "" && after ~ "^" around[2] "$") continue
+          emit(name[k], substr(code, 1, p - 1) (to[k] == "_" ? "" : to[k]) substr(code, p + len) substr($0, length(code) + 1))
+        }
+      }
+      for (p = at + 1; match(substr(code, p), /\[[a-z][a-z0-9_]*\]/); p += RSTART + RLENGTH - 1)
+        emit("idx", substr(code, 1, p + RSTART + RLENGTH - 3) "+1" substr(code, p + RSTART + RLENGTH - 2) substr($0, length(code) + 1))
+    }' $units
 }
+
+if [[ "${1:-}" == -l ]]; then
+  faults
+  exit 0
+fi
 
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
+faults > "$work/faults"
 
-# shellcheck disable=SC2086
-awk -f dv/mutants/candidates.awk $units > "$work/faults.tsv"
+# Live rows of each kind, and every line already drawn, removed rows included
+read -r control data next < <(awk -F'\t' '
+  { removed = sub(/^# removed \([a-z-]+\): /, "") }
+  /^M[0-9]/ { n = substr($1, 2) + 0; if (n > last) last = n; if (!removed) count[$5]++ }
+  END { print count["control"] + 0, count["data"] + 0, last + 1 }' "$table")
+awk -F'\t' '{ sub(/^# removed \([a-z-]+\): /, "") } /^M[0-9]/ { print $3 "\t" $7 }' "$table" > "$work/taken"
 
-if [[ "${1:-}" == --candidates ]]; then
-  cat "$work/faults.tsv"
-  exit 0
-fi
+# One shuffle of every candidate line across the units, walked in order
+cut -f1-3,5 "$work/faults" | sort -u -t$'\t' -k1,1 -k2,2n |
+  shuf --random-source=<(stream "$seed") |
+  awk -F'\t' -v control="$control" -v data="$data" -v per_kind="$per_kind" '
+    FNR == NR { taken[$1 "\t" $2] = 1; next }
+    !(($1 "\t" $4) in taken) && (($3 == "control") ? control++ : data++) < per_kind' "$work/taken" - > "$work/lines"
+[[ -s "$work/lines" ]] || { echo "$table already holds $per_kind rows of each kind"; exit 0; }
 
-# Row removal, allowed for a row that does not build or whose line is gone
-if [[ "${1:-}" == --remove ]]; then
-  id=${2:?row id}
-  reason=${3:?reason}
-  [[ "$reason" == no-build || "$reason" == line-gone ]] || {
-    echo "a row leaves the table only for no-build or line-gone" >&2
-    exit 1
-  }
-  grep -q "^$id	" "$table" || { echo "no row $id" >&2; exit 1; }
-  awk -v id="$id" -v reason="$reason" -F'\t' \
-    '$1 == id { print "# removed (" reason "): " $0; next } { print }' "$table" > "$work/table"
-  cp "$work/table" "$table"
-  echo "$id removed ($reason); run draw.sh to add a row in its place"
-  exit 0
-fi
-
-# Rows already drawn, including removed ones, keyed by file and old text
-declare -A taken unit_rows kind_rows
-last_id=0
-if [[ -f "$table" ]]; then
-  while IFS=$'\t' read -r id unit file _ kind _ old _; do
-    removed=0
-    if [[ "$id" == "# removed ("* ]]; then
-      id=${id#*: }
-      removed=1
-    elif [[ "$id" == \#* || -z "$id" ]]; then
-      continue
-    fi
-    taken["$file	$old"]=1
-    number=$((10#${id#M}))
-    ((number > last_id)) && last_id=$number
-    if ((!removed)); then
-      unit_rows[$unit]=$((${unit_rows[$unit]:-0} + 1))
-      kind_rows[$kind]=$((${kind_rows[$kind]:-0} + 1))
-    fi
-  done < "$table"
-fi
-
-# One shuffle of every candidate line across the units
-cut -f1-3,5 "$work/faults.tsv" | sort -u -t$'\t' -k1,1 -k2,2n > "$work/lines.tsv"
-shuf --random-source=<(stream "$seed") "$work/lines.tsv" > "$work/shuffled.tsv"
-
-# Walk the shuffle in rounds: a unit gets its n-th row only in round n, so the
-# rows spread over the units before any unit gets more
-: > "$work/picked.tsv"
-for round in $(seq 1 $((2 * per_kind))); do
-  while IFS=$'\t' read -r file line kind old; do
-    unit=$(basename "$file" .sv)
-    [[ -n "${taken["$file	$old"]:-}" ]] && continue
-    ((${kind_rows[$kind]:-0} < per_kind)) || continue
-    ((${unit_rows[$unit]:-0} < round)) || continue
-    taken["$file	$old"]=1
-    unit_rows[$unit]=$((${unit_rows[$unit]:-0} + 1))
-    kind_rows[$kind]=$((${kind_rows[$kind]:-0} + 1))
-    printf '%s\t%s\t%s\t%s\n' "$file" "$line" "$kind" "$unit" >> "$work/picked.tsv"
-  done < "$work/shuffled.tsv"
-  ((${kind_rows[control]:-0} >= per_kind && ${kind_rows[data]:-0} >= per_kind)) && break
-done
-
-if [[ ! -s "$work/picked.tsv" ]]; then
-  echo "table is full: ${kind_rows[control]:-0} control and ${kind_rows[data]:-0} data rows"
-  exit 0
-fi
-
-# Header of a new table
-if [[ ! -f "$table" ]]; then
-  cat > "$table" << EOF
-# Mutation table. Every row is a deliberate test bug: run.sh applies it to a
-# copy of the tree and never to rtl/. The table is kept before any run, a row
-# leaves it only when it does not build or its line is gone, and a later draw
-# only adds rows.
-#
-# Draws are made by dv/mutants/draw.sh from the candidates of
-# dv/mutants/candidates.awk, with
-#   shuf --random-source=<(openssl enc -aes-256-ctr -pass pass:SEED -nosalt -md sha256 </dev/zero)
-# over all candidate lines, and the same stream with SEED:file:line:op and
-# SEED:file:line:at to pick the operator and the place of each fault.
-# Operators (name: old to new): eq == to !=, ne != to ==, and && to ||,
-# or || to &&, le <= to <, lt < to <=, gt > to >=, ge >= to >, add + to -,
-# sub - to +, zero 1'b0 to 1'b1, one 1'b1 to 1'b0, not ! removed, inv ~
-# removed, bor | to &, band & to |, idx [i] to [i+1]. They apply to a condition
-# or to the right side of an assignment.
-#
-# draw.sh puts a default test of the unit in the test column, which is then set
-# by hand, before any run, to the listed test expected to catch the fault. The
-# result column is filled in from run.sh once the rows have run.
-#
-# id	unit	file	line	kind	operator	old	new	test	result
-EOF
-fi
-revision=$(git rev-parse --short HEAD 2> /dev/null || echo "an unknown revision")
-git diff --quiet HEAD -- rtl 2> /dev/null || revision="$revision with local RTL changes"
-echo "# draw with seed $seed from $revision" >> "$table"
-
-# Fault of each picked line: an operator, then one of its places
-while IFS=$'\t' read -r file line kind unit; do
-  grep -P "^\Q$file\E\t$line\t" "$work/faults.tsv" > "$work/line_faults.tsv"
-  op=$(cut -f4 "$work/line_faults.tsv" | sort -u |
-    shuf -n 1 --random-source=<(stream "$seed:$file:$line:op"))
-  fault=$(awk -F'\t' -v op="$op" '$4 == op' "$work/line_faults.tsv" |
+echo "# draw with seed $seed from $(git rev-parse --short HEAD)" >> "$table"
+while IFS=$'\t' read -r file line kind _; do
+  grep -P "^\Q$file\E\t$line\t" "$work/faults" > "$work/line"
+  op=$(cut -f4 "$work/line" | sort -u | shuf -n 1 --random-source=<(stream "$seed:$file:$line:op"))
+  IFS=$'\t' read -r _ _ _ _ old new < <(awk -F'\t' -v op="$op" '$4 == op' "$work/line" |
     shuf -n 1 --random-source=<(stream "$seed:$file:$line:at"))
-  last_id=$((last_id + 1))
-  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\n' "$last_id" "$unit" "$file" "$line" "$kind" "$op" \
-    "$(cut -f5 <<< "$fault")" "$(cut -f6 <<< "$fault")" "$(default_test "$unit")" >> "$table"
-done < "$work/picked.tsv"
-
-echo "$table: ${kind_rows[control]:-0} control and ${kind_rows[data]:-0} data rows"
+  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t-\t-\n' $((next++)) "$(basename "$file" .sv)" "$file" "$line" "$kind" "$op" "$old" "$new" >> "$table"
+done < "$work/lines"
+echo "rows added to $table, set each one's test before it runs"

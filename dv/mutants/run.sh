@@ -1,254 +1,136 @@
 #!/usr/bin/env bash
 # Runs rows of the mutation table, each on its own copy of the tree
 #
-#   run.sh [-j JOBS] [-b BUILD_DIR] [-r RESULTS] [-t TEST[,TEST...]] [-k] [ID...]
-#
-# Without IDs every row of dv/mutants/mutants.tsv runs against its own test.
-# Tests are named bench.test.seed as in dv/tests.list. -t runs the rows against
-# other listed tests, in order until one kills, -r appends PASS or FAIL
-# mutant.<id> lines and -k keeps the copies.
+#   run.sh [-b BUILD] [-j PARALLEL] [-r RESULTS] [-t TEST[,TEST...]] [ID...]
 set -uo pipefail
 export LC_ALL=C
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-table=$root/dv/mutants/mutants.tsv
-list=$root/dv/tests.list
-jobs=${MUTANT_JOBS:-2}
-build_root=${MUTANT_BUILD:-/tmp/build_mut}
+export root table=$root/dv/mutants/mutants.tsv
+export build=$root/build limit=${MUTANT_TIMEOUT:-900} tests=""
+parallel=3
 results=""
-other_test=""
-keep=0
-test_timeout=${MUTANT_TIMEOUT:-1800}
-
-while getopts "j:b:r:t:k" option; do
+while getopts b:j:r:t: option; do
   case $option in
-    j) jobs=$OPTARG ;;
-    b) build_root=$OPTARG ;;
-    r) results=$OPTARG ;;
-    t) other_test=$OPTARG ;;
-    k) keep=1 ;;
+    b) build=$(realpath -m "$OPTARG") ;;
+    j) parallel=$OPTARG ;;
+    r) results=$(realpath -m "$OPTARG") ;;
+    t) tests=$OPTARG ;;
     *) exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
 
-mkdir -p "$build_root"
-build_root=$(cd "$build_root" && pwd)
-[[ -n "$results" ]] && results=$(cd "$(dirname "$results")" && pwd)/$(basename "$results")
-
-# ccache keeps the unchanged part of a bench between rows
-if command -v ccache > /dev/null; then
-  export OBJCACHE=ccache
-  export CCACHE_BASEDIR=$build_root
-fi
-
-trim() {
-  local text=$1
-  text=${text#"${text%%[![:space:]]*}"}
-  echo "${text%"${text##*[![:space:]]}"}"
+# Test run in a tree whose bench is built: passed, killed, timeout or error.
+# A failed check, assertion or cycle watchdog is a kill, a crash is not.
+run_test() {
+  local tree=$1 test=$2 log=$3 bench name seed
+  IFS=. read -r bench name seed <<< "$test"
+  (cd "$tree" && timeout "$limit" "build/$bench/tb" +test="$name" +seed="$seed") > "$log" 2>&1
+  case $? in
+    124) echo timeout ;;
+    *) if grep -q -e "^TEST FAILED" -e "Assertion failed" "$log"; then echo killed
+       elif grep -q "^TEST PASSED: $name\$" "$log"; then echo passed
+       else echo error; fi ;;
+  esac
 }
 
-row_field() {
-  awk -F'\t' -v id="$1" -v n="$2" '$1 == id { print $n }' "$table"
-}
-
-in_list() {
-  local bench=${1%%.*} rest=${1#*.}
-  grep -qE "^$bench +${rest%.*} +${rest##*.}( |$)" "$list"
-}
-
-# Copy of the snapshot that the run takes of the tree at its start, so that
-# edits made to the tree during a run reach neither the baselines nor the rows
+# Copy of the tree, and a bench built in it with the Makefile's flags
 copy_tree() {
   mkdir -p "$1"
-  cp -a "$build_root/snapshot/." "$1"
+  cp -a "$root/Makefile" "$root/rtl" "$root/dv" "$root/syn" "$1/"
 }
-
-# Builds a bench in a copy of the tree
 build_bench() {
-  local src=$1 bench=$2 log=$3
-  (cd "$src" && make --no-print-directory BUILD=build "build/$bench/tb") > "$log" 2>&1
+  [[ -e "$1/build/$2/tb" ]] ||
+    make -C "$1" --no-print-directory BUILD=build JOBS=1 "build/$2/tb" > "$1/../build_$2.log" 2>&1
 }
 
-# Runs one test in a copy where its bench is built. Prints the outcome:
-# passed, killed, timeout or error.
-run_test() {
-  local src=$1 test=$2 log=$3
-  local bench=${test%%.*} rest=${test#*.}
-  local name=${rest%.*} seed=${rest##*.} rc
-
-  (cd "$src" && timeout "$test_timeout" "build/$bench/tb" +test="$name" +seed="$seed") > "$log" 2>&1
-  rc=$?
-
-  # A failed test or assertion is a kill, the bench's cycle watchdog included.
-  # A wall-clock time-out or a crash without either is not.
-  if ((rc == 124)); then
-    echo timeout
-  elif grep -q -e "^TEST FAILED" -e "Assertion failed" "$log"; then
-    echo killed
-  elif ((rc == 0)) && grep -q "^TEST PASSED: $name\$" "$log"; then
-    echo passed
-  else
-    echo error
-  fi
-}
-
-# Unmodified runs of the tests of one bench, so that a kill is never a test
-# that fails anyway
-run_baseline() {
-  local bench=$1 dir=$build_root/baseline/$1 test
-  shift
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  copy_tree "$dir/src"
-  if build_bench "$dir/src" "$bench" "$dir/build.log"; then
-    for test in "$@"; do
-      run_test "$dir/src" "$test" "$dir/$test.log" > "$dir/$test.outcome"
-    done
-  else
-    for test in "$@"; do echo no-build > "$dir/$test.outcome"; done
-  fi
-  ((keep)) || rm -rf "$dir/src"
-}
-
-# Tests of a row: its own, or the comma-separated list given with -t
-row_tests() {
-  if [[ -n "$other_test" ]]; then
-    tr ',' '\n' <<< "$other_test"
-  else
-    row_field "$1" 9
-  fi
-}
-
+# One row: find its old text, apply it to a copy, build and run its tests
 run_row() {
-  local id=$1 dir=$build_root/$id
-  local file line old new test bench outcome="" detail="" actual found matches result
-  local -A built
-  file=$(row_field "$id" 3)
-  line=$(row_field "$id" 4)
-  old=$(row_field "$id" 7)
-  new=$(row_field "$id" 8)
+  local id=$1 unit file line old new test found outcome="" result detail=""
+  local dir=$build/mutants/$id
+  IFS=$'\t' read -r _ unit file line _ _ old new test _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  [[ -n "$tests" ]] && test=$tests
   rm -rf "$dir"
-  mkdir -p "$dir"
-  copy_tree "$dir/src"
+  copy_tree "$dir/mutant"
+  ln -s "$root" "$dir/gold"
 
-  # The old text at its line, or exactly once elsewhere in the file
-  actual=$(sed -n "${line}p" "$dir/src/$file" 2> /dev/null)
-  if [[ "$(trim "$actual")" != "$old" ]]; then
-    matches=$(OLD_TEXT=$old awk '{ t = $0; gsub(/^[ \t]+|[ \t]+$/, "", t) } t == ENVIRON["OLD_TEXT"] { print NR }' \
-      "$dir/src/$file" 2> /dev/null)
-    found=$(wc -w <<< "$matches")
-    if ((found == 1)); then
-      detail="line moved from $line to $matches, "
-      line=$matches
-    else
-      line=""
-    fi
+  # Old text at its line, else its one occurrence in the file
+  found=$(OLD="$old" awk '{ t = $0; gsub(/^[ \t]+|[ \t]+$/, "", t) } t == ENVIRON["OLD"] { print NR }' "$dir/mutant/$file")
+  if [[ " $(echo $found) " != *" $line "* ]]; then
+    case $(wc -w <<< "$found") in
+      0) outcome=line-gone detail="old text not in $file" ;;
+      1) detail="line $line moved to $found; " line=$found ;;
+      *) outcome=not-unique detail="old text at lines $(echo $found) of $file" ;;
+    esac
   fi
 
-  if [[ -z "$line" ]]; then
-    outcome=line-gone
-    test=$(row_tests "$id" | head -1)
-    detail="$file no longer holds the old text once"
-  else
-    NEW_TEXT=$new awk -v n="$line" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW_TEXT"] } { print }' \
-      "$dir/src/$file" > "$dir/mutant.sv"
-    cp "$dir/mutant.sv" "$dir/src/$file"
-    diff "$build_root/snapshot/$file" "$dir/src/$file" > "$dir/mutant.diff"
+  if [[ -z "$outcome" ]]; then
+    NEW="$new" awk -v n="$line" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } 1' \
+      "$dir/gold/$file" > "$dir/mutant/$file"
+    diff "$dir/gold/$file" "$dir/mutant/$file" > "$dir/mutant.diff"
 
-    # Tests in order until one kills; the row survives if one ran and none killed
-    for test in $(row_tests "$id"); do
-      bench=${test%%.*}
-      if [[ "$(cat "$build_root/baseline/$bench/$test.outcome")" != passed ]]; then
+    # Tests in order until one kills; a test failing on the real tree counts for nothing
+    for one in ${test//,/ }; do
+      bench=${one%%.*}
+      if [[ $bench == eqy ]]; then
+        (cd "$dir" && TMPDIR=/tmp timeout "$limit" eqy -f "$root/dv/mutants/eqy/${one#eqy.}.eqy" -d eqy) > "$dir/$one.log" 2>&1
+        grep -q "Successfully proved designs equivalent" "$dir/$one.log" && result=equivalent || result=unproved
+      elif [[ "$(cat "$build/mutants/base/$one" 2> /dev/null)" != passed ]]; then
         result=no-baseline
-        detail+="$test does not pass on the unmodified tree, "
+      elif build_bench "$dir/mutant" "$bench"; then
+        result=$(run_test "$dir/mutant" "$one" "$dir/$one.log")
       else
-        if [[ -z "${built[$bench]:-}" ]]; then
-          build_bench "$dir/src" "$bench" "$dir/build_$bench.log" && built[$bench]=ok || built[$bench]=fail
-        fi
-        if [[ "${built[$bench]}" == fail ]]; then
-          result=no-build
-          detail+="$(grep -m 1 "%Error" "$dir/build_$bench.log"), "
-        else
-          result=$(run_test "$dir/src" "$test" "$dir/$test.log")
-          case $result in
-            killed) detail+=$(grep -m 1 -e "^TEST FAILED" -e "Assertion failed" "$dir/$test.log") ;;
-            timeout) detail+="$test: no end after $test_timeout s, " ;;
-            error) detail+="$test: $(tail -1 "$dir/$test.log"), " ;;
-          esac
-        fi
+        result=no-build
       fi
-      if [[ "$result" == killed ]]; then
-        outcome=killed
-        break
-      elif [[ "$result" == passed ]]; then
-        outcome=survived
-      elif [[ -z "$outcome" || "$outcome" != survived ]]; then
-        outcome=$result
-      fi
+      detail+="$one $result; "
+      outcome=$result
+      [[ $result == killed || $result == equivalent ]] && break
     done
   fi
-
-  detail=${detail%, }
-  printf '%s\t%s\t%s\t%s\n' "$id" "$outcome" "$test" "$detail" > "$dir/result"
-  printf '%-4s %-11s %-30s %s\n' "$id" "$outcome" "$test" "${detail:0:120}"
-  ((keep)) || rm -rf "$dir/src"
+  printf '%s\t%s\t%s\n' "$id" "$outcome" "${detail%; }" | tee "$dir/result"
+  rm -rf "$dir/mutant"
 }
+export -f run_test copy_tree build_bench run_row
 
-# Rows to run
-if (($# > 0)); then
-  ids=("$@")
-else
-  mapfile -t ids < <(grep -v '^#' "$table" | cut -f1 | grep .)
+# Compiler cache, so that a row compiles little more than its own unit
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$build/mutants/ccache CCACHE_BASEDIR=$build/mutants
 fi
-for id in "${ids[@]}"; do
-  [[ -n "$(row_field "$id" 1)" ]] || { echo "no row $id in the table" >&2; exit 2; }
-  for test in $(row_tests "$id"); do
-    in_list "$test" || { echo "$id: $test is not in the test list" >&2; exit 2; }
-  done
-done
 
+# Rows to run: the given ones, or every live row that is not waived
+if (($# == 0)); then
+  set -- $(awk -F'\t' '/^M/ && $10 !~ /^waived/ { print $1 }' "$table")
+fi
+for id in "$@"; do
+  grep -q "^$id	" "$table" || { echo "no row $id in the table" >&2; exit 2; }
+done
 start=$(date +%s)
 
-# Snapshot of the tree, without builds and history
-rm -rf "$build_root/snapshot"
-mkdir -p "$build_root/snapshot"
-(cd "$root" && tar --exclude=./build --exclude=./.git --exclude="./${build_root#"$root"/}" -cf - .) |
-  tar -xf - -C "$build_root/snapshot"
-
-# Unmodified runs, one build per bench
-mapfile -t tests < <(for id in "${ids[@]}"; do row_tests "$id"; done | sort -u)
-for bench in $(printf '%s\n' "${tests[@]}" | cut -d. -f1 | sort -u); do
-  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
-  # shellcheck disable=SC2046
-  run_baseline "$bench" $(printf '%s\n' "${tests[@]}" | grep "^$bench\.") &
-done
-wait
-for test in "${tests[@]}"; do
-  echo "baseline $test: $(cat "$build_root/baseline/${test%%.*}/$test.outcome")"
+# Every simulation test of the rows, on a copy of the real tree first
+base=$build/mutants/base
+rm -rf "$base"
+copy_tree "$base/tree"
+for id in "$@"; do
+  [[ -n "$tests" ]] && echo "${tests//,/ }" || awk -F'\t' -v id="$id" '$1 == id { gsub(/,/, " ", $9); print $9 }' "$table"
+done | tr ' ' '\n' | grep -v '^eqy\.' | sort -u > "$base/tests"
+cut -d. -f1 "$base/tests" | sort -u | xargs -P "$parallel" -I{} bash -c 'build_bench "$0" {}' "$base/tree"
+xargs -P "$parallel" -I{} bash -c 'run_test "$0" {} "$0/../{}.log" > "$0/../{}"' "$base/tree" < "$base/tests"
+for test in $(cat "$base/tests"); do
+  [[ "$(cat "$base/$test")" == passed ]] || echo "$test does not pass on the real tree" >&2
 done
 
-for id in "${ids[@]}"; do
-  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
-  run_row "$id" &
+# Rows side by side
+printf '%s\n' "$@" | xargs -P "$parallel" -I{} bash -c 'run_row {}' > /dev/null
+for id in "$@"; do
+  IFS=$'\t' read -r _ outcome detail < "$build/mutants/$id/result"
+  case $outcome in
+    killed | equivalent) verdict=PASS ;;
+    *) verdict=FAIL ;;
+  esac
+  printf '%-4s %-11s %s\n' "$id" "$outcome" "$detail"
+  [[ -n "$results" ]] && echo "$verdict mutant.$id" >> "$results"
 done
-wait
-
-# Summary, and one line per row for the results file
-declare -A total
-for id in "${ids[@]}"; do
-  outcome=$(cut -f2 "$build_root/$id/result")
-  total[$outcome]=$((${total[$outcome]:-0} + 1))
-  if [[ -n "$results" ]]; then
-    if [[ "$outcome" == killed ]]; then
-      echo "PASS mutant.$id" >> "$results"
-    else
-      echo "FAIL mutant.$id" >> "$results"
-    fi
-  fi
-done
-summary="${#ids[@]} rows:"
-for outcome in killed survived no-build line-gone timeout error no-baseline; do
-  summary+=" ${total[$outcome]:-0} $outcome,"
-done
-echo "${summary%,} in $((($(date +%s) - start) / 60)) min"
+awk -F'\t' -v n=$# '{ count[$2]++ } END { printf "%d rows:", n; for (o in count) printf " %d %s", count[o], o; print "" }' \
+  $(printf "$build/mutants/%s/result " "$@")
+echo "mutants took $(($(date +%s) - start)) s"

@@ -114,8 +114,9 @@ synth:
 	@grep -A3 "Chip area for module" $(BUILD)/syn/reports/asap7/fa_router/base/synth_stat.txt | head -3
 	@grep -E "^ +[0-9]+ +[0-9.E+]+ cells" $(BUILD)/syn/reports/asap7/fa_router/base/synth_stat.txt | head -1
 
-# Mutation table rows, each applied to its own copy of the tree, side by side
-MUTANT_JOBS ?= 8
+# Mutation table rows, each applied to its own copy of the tree, four side by side
+# with two compile jobs each
+MUTANT_JOBS ?= 4
 .PHONY: mutants
 mutants:
 	@mkdir -p $(BUILD)

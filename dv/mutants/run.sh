@@ -35,14 +35,15 @@ run_test() {
   esac
 }
 
-# Copy of the tree, and a bench built in it with the Makefile's flags
+# Copy of the tree, and a bench built in it with the Makefile's flags. Two jobs
+# make Verilator compile its files apart, so the cache keeps the unchanged ones.
 copy_tree() {
   mkdir -p "$1"
   cp -a "$root/Makefile" "$root/rtl" "$root/dv" "$root/syn" "$1/"
 }
 build_bench() {
   [[ -e "$1/build/$2/tb" ]] ||
-    make -C "$1" --no-print-directory BUILD=build JOBS=1 "build/$2/tb" > "$1/../build_$2.log" 2>&1
+    make -C "$1" --no-print-directory BUILD=build JOBS=2 "build/$2/tb" > "$1/../build_$2.log" 2>&1
 }
 
 # One row: find its old text, apply it to a copy, build and run its tests

@@ -793,6 +793,98 @@ task automatic run_test(string name);
     "errors": test_errors();
     "reset_mid_traffic": test_reset_mid_traffic();
     "first_cycle_access": test_first_cycle_access();
+    "credit_overflow_vcs": test_credit_overflow_vcs();
+    "remote_access": test_remote_access();
     default: fail("tb", {"unknown test ", name});
   endcase
+endtask
+
+// CREDIT_OVERFLOW from a spurious credit on each VC alone, then on two VCs in one cycle
+task automatic test_credit_overflow_vcs();
+  reset_plan();
+  configure(4, 4, 1, 1, 'hF);
+  for (int vc = 0; vc < 3; vc++) begin
+    `SET_PEER(East, spurious[vc], 1)
+    fa_ref_add_errors(pos_x, pos_y, ErrCreditOverflow, 1);
+    repeat (10) @(posedge clk);
+    check_errors();
+  end
+  `SET_PEER(East, spurious[0], 1)
+  `SET_PEER(East, spurious[1], 1)
+  fa_ref_add_errors(pos_x, pos_y, ErrCreditOverflow, 2);
+  repeat (10) @(posedge clk);
+  check_errors();
+  final_checks();
+endtask
+
+// Next VC2 flit out of a torus port
+task automatic wait_vc2(int port, string what, output flit_t flit);
+  int waited = 0;
+  flit = '0;
+  while (!(out_valid[port] && out_vc[port] == 2)) begin
+    @(posedge clk);
+    if (++waited == 500) begin
+      fail("remote", $sformatf("%s: no VC2 flit left %s", what, port_name(port)));
+      return;
+    end
+  end
+  flit = out_flit[port];
+  @(posedge clk);
+endtask
+
+// Remote status once the access in flight has ended
+task automatic wait_remote(string what, output logic [31:0] status);
+  int polls = 0;
+  do begin
+    apb.read_word(RegRemoteStatus, status);
+    if (++polls == 200) begin
+      fail("remote", $sformatf("%s: still busy, status 0x%02h", what, status));
+      return;
+    end
+  end while (status[0]);
+endtask
+
+// Remote access with the east neighbour at (2,1): its read answered here, a
+// read from here whose address register is rewritten while the response is
+// due, and a read that times out and then gets its late response
+task automatic test_remote_access();
+  flit_t flit;
+  logic [31:0] status;
+  int tag;
+  reset_plan();
+  configure(4, 4, 1, 1, 'hF);
+
+  // A read from the neighbour, with tag 2
+  `ON_PEER(East, send(2, make_read(pos_x, pos_y, RegPosition, pos_x + 1, pos_y, 2)))
+  wait_vc2(East, "answer", flit);
+  if (flit !== make_mgmt(TypeResponse + 2, pos_x + 1, pos_y, RegPosition, 0, 32'h0101))
+    fail("remote", $sformatf("answer to the east read is 0x%016h", flit));
+
+  // A read from here, answered after its address register has changed
+  apb.write_word(RegRemoteDest, {16'h0, 8'(pos_y), 8'(pos_x + 1)});
+  apb.write_word(RegRemoteAddr, RegId);
+  apb.write_word(RegRemoteCmd, 2);
+  wait_vc2(East, "read request", flit);
+  if (flit[63:61] != 3'(TypeRead) || flit[44:33] != 12'(RegId) || flit[31:16] != 16'h0101)
+    fail("remote", $sformatf("read request is 0x%016h", flit));
+  tag = int'(flit[1:0]);
+  apb.write_word(RegRemoteAddr, RegCtrl);
+  `ON_PEER(East, send(2, make_mgmt(TypeResponse + tag, pos_x, pos_y, RegId, 0, 32'hCAFE_0001)))
+  wait_remote("answered read", status);
+  check_word(RegRemoteStatus, 32'h2, 32'hFF, "answered read");
+  check_word(RegRemoteRdata, 32'hCAFE_0001, '1, "answered read");
+
+  // A read that times out holds its tag until the late response comes back
+  apb.write_word(RegRemoteTimeout, 20);
+  apb.write_word(RegRemoteCmd, 2);
+  wait_vc2(East, "second read request", flit);
+  tag = int'(flit[1:0]);
+  wait_remote("timed-out read", status);
+  check_word(RegRemoteStatus, 32'hA | 32'h10 << tag, 32'hFF, "timed-out read");
+  `ON_PEER(East, send(2, make_mgmt(TypeResponse + tag, pos_x, pos_y, RegCtrl, 0, 0)))
+  fa_ref_add_errors(pos_x, pos_y, ErrStrayResponse, 1);
+  repeat (30) @(posedge clk);
+  check_word(RegRemoteStatus, 32'hA, 32'hFF, "after the late response");
+  apb.write_word(RegRemoteTimeout, 32'h10000);
+  final_checks();
 endtask

@@ -37,13 +37,16 @@ run_test() {
 
 # Copy of the tree, and a bench built in it with the Makefile's flags. Two jobs
 # make Verilator compile its files apart, so the cache keeps the unchanged ones.
+# The router is built as its own block, as in the multi-router benches, so that
+# a fault recompiles the router and not the large test code around it.
 copy_tree() {
   mkdir -p "$1"
   cp -a "$root/Makefile" "$root/rtl" "$root/dv" "$root/syn" "$1/"
 }
 build_bench() {
   [[ -e "$1/build/$2/tb" ]] ||
-    make -C "$1" --no-print-directory BUILD=build JOBS=2 "build/$2/tb" > "$1/../build_$2.log" 2>&1
+    make -C "$1" --no-print-directory BUILD=build JOBS=2 \
+      EXTRA_router="--hierarchical dv/mutants/hier_router.vlt" "build/$2/tb" > "$1/../build_$2.log" 2>&1
 }
 
 # One row: find its old text, apply it to a copy, build and run its tests
@@ -123,8 +126,11 @@ done
 
 # Rows side by side
 printf '%s\n' "$@" | xargs -P "$parallel" -I{} bash -c 'run_row {}' > /dev/null
+declare -A total
 for id in "$@"; do
-  IFS=$'\t' read -r _ outcome detail < "$build/mutants/$id/result"
+  outcome=error detail="no result"
+  [[ -f "$build/mutants/$id/result" ]] && IFS=$'\t' read -r _ outcome detail < "$build/mutants/$id/result"
+  total[$outcome]=$((${total[$outcome]:-0} + 1))
   case $outcome in
     killed | equivalent) verdict=PASS ;;
     *) verdict=FAIL ;;
@@ -132,6 +138,5 @@ for id in "$@"; do
   printf '%-4s %-11s %s\n' "$id" "$outcome" "$detail"
   [[ -n "$results" ]] && echo "$verdict mutant.$id" >> "$results"
 done
-awk -F'\t' -v n=$# '{ count[$2]++ } END { printf "%d rows:", n; for (o in count) printf " %d %s", count[o], o; print "" }' \
-  $(printf "$build/mutants/%s/result " "$@")
-echo "mutants took $(($(date +%s) - start)) s"
+for outcome in "${!total[@]}"; do echo -n "${total[$outcome]} $outcome, "; done
+echo "$# rows in $(($(date +%s) - start)) s"

@@ -9,6 +9,10 @@ read_verilog -lib mutant/syn/fakeram7_2048x39.v
 read_slang mutant/rtl/fa_pkg.sv mutant/rtl/fa_table_if.sv mutant/rtl/fa_sram_sp.sv mutant/rtl/fa_route_table.sv mutant/dv/mutants/eqy/fa_route_table_wrap.sv --top fa_route_table_wrap
 prep -top fa_route_table_wrap
 
+# One partition per module, so the proof does not run once per register bit
+[collect *]
+group *
+
 [strategy sat]
 use sat
 depth 5

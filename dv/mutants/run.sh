@@ -105,6 +105,7 @@ fi
 # Rows to run: the given ones, or every live row that is not waived
 if (($# == 0)); then
   set -- $(awk -F'\t' '/^M/ && $10 !~ /^waived/ { print $1 }' "$table")
+  awk -F'\t' '/^M/ && $10 ~ /^waived/ { print $1 " is waived and does not run" }' "$table"
 fi
 for id in "$@"; do
   grep -q "^$id	" "$table" || { echo "no row $id in the table" >&2; exit 2; }

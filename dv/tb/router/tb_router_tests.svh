@@ -795,6 +795,7 @@ task automatic run_test(string name);
     "first_cycle_access": test_first_cycle_access();
     "credit_overflow_vcs": test_credit_overflow_vcs();
     "remote_access": test_remote_access();
+    "vc2_slot_order": test_vc2_slot_order();
     default: fail("tb", {"unknown test ", name});
   endcase
 endtask
@@ -886,5 +887,46 @@ task automatic test_remote_access();
   repeat (30) @(posedge clk);
   check_word(RegRemoteStatus, 32'hA, 32'hFF, "after the late response");
   apb.write_word(RegRemoteTimeout, 32'h10000);
+  final_checks();
+endtask
+
+// VC2 flits leaving west, in their order
+flit_t west_vc2[$];
+always @(posedge clk) if (out_valid[West] && out_vc[West] == 2) west_vc2.push_back(out_flit[West]);
+
+// VC2 keeps its arrival order inside an input when its slots free out of order.
+// West credits are held, so west-bound writes wait in the east input. A local
+// write ahead of each pair leaves the slots of the later writes out of their order.
+task automatic test_vc2_slot_order();
+  flit_t sent[$];
+  flit_t flit;
+  int waited = 0;
+  reset_plan();
+  configure(4, 4, 1, 1, 'hF);
+  hold_credit(West, 2, 1);
+  west_vc2.delete();
+  for (int i = 0; i < router_credits[West]; i++) begin
+    flit = make_mgmt(TypeWrite, pos_x - 1, pos_y, RegRemoteWdata, 0, 32'h100 + i);
+    `ON_PEER(East, send(2, flit))
+    sent.push_back(flit);
+  end
+  repeat (50) @(posedge clk);
+  for (int pair = 0; pair < 3; pair++) begin
+    `ON_PEER(East, send(2, make_mgmt(TypeWrite, pos_x, pos_y, RegRemoteWdata, 0, 32'h300 + pair)))
+    for (int i = 0; i < 2; i++) begin
+      flit = make_mgmt(TypeWrite, pos_x - 1, pos_y, RegRemoteWdata, 0, 32'h200 + 2 * pair + i);
+      `ON_PEER(East, send(2, flit))
+      sent.push_back(flit);
+      repeat (50) @(posedge clk);
+    end
+  end
+  hold_credit(West, 2, 0);
+  while (west_vc2.size() < sent.size() && waited++ < 2000) @(posedge clk);
+  if (west_vc2.size() != sent.size())
+    fail("vc2_slot_order", $sformatf("%0d of %0d west writes left", west_vc2.size(), sent.size()));
+  foreach (west_vc2[i])
+    if (i < sent.size() && west_vc2[i] != sent[i])
+      fail("vc2_slot_order", $sformatf("west write %0d is 0x%016h, expected 0x%016h", i,
+                                       west_vc2[i], sent[i]));
   final_checks();
 endtask

@@ -1007,6 +1007,25 @@ module tb_mc_alloc;
              real'(busy[PortLocal]) / window);
   endtask
 
+  // Two outputs that grant the same input in every cycle are accepted in turn
+  task automatic test_accept_rotation();
+    int total;
+    clear_model();
+    for (int cyc = 0; cyc < 2000; cyc++) begin
+      next_cycle();
+      while (put_spike(PortEast, 0, 5'b00010, 4'b0000)) begin
+      end
+      while (put_spike(PortEast, 1, 5'b00100, 4'b0100)) begin
+      end
+    end
+    total = served[PortEast][PortWest] + served[PortEast][PortNorth];
+    $display("east input served west %0d and north %0d times", served[PortEast][PortWest],
+             served[PortEast][PortNorth]);
+    if (served[PortEast][PortWest] * 10 < total * 4 || served[PortEast][PortNorth] * 10 < total * 4)
+      fail($sformatf("east input served west %0d and north %0d times, expected turns",
+                     served[PortEast][PortWest], served[PortEast][PortNorth]));
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "eligibility";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1045,6 +1064,7 @@ module tb_mc_alloc;
       "blocked_sibling": test_blocked_sibling();
       "vc2_order":       test_vc2_order();
       "throughput":      test_throughput();
+      "accept_rotation": test_accept_rotation();
       default:           fail("unknown test");
     endcase
     if (!finished) pass();

@@ -43,10 +43,17 @@ copy_tree() {
   mkdir -p "$1"
   cp -a "$root/Makefile" "$root/rtl" "$root/dv" "$root/syn" "$1/"
 }
+
+# A failed build is tried once more, because the hierarchical build can start
+# the block's compile before its verilation has written the block's makefile.
 build_bench() {
-  [[ -e "$1/build/$2/tb" ]] ||
-    make -C "$1" --no-print-directory BUILD=build JOBS=2 \
-      EXTRA_router="--hierarchical dv/mutants/hier_router.vlt" "build/$2/tb" > "$1/../build_$2.log" 2>&1
+  local try
+  for try in 1 2; do
+    [[ -e "$1/build/$2/tb" ]] ||
+      make -C "$1" --no-print-directory BUILD=build JOBS=2 \
+        EXTRA_router="--hierarchical dv/mutants/hier_router.vlt" "build/$2/tb" >> "$1/../build_$2.log" 2>&1
+  done
+  [[ -e "$1/build/$2/tb" ]]
 }
 
 # One row: find its old text, apply it to a copy, build and run its tests

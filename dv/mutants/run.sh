@@ -44,14 +44,16 @@ copy_tree() {
   cp -a "$root/Makefile" "$root/rtl" "$root/dv" "$root/syn" "$1/"
 }
 
-# A failed build is tried once more, because the hierarchical build can start
-# the block's compile before its verilation has written the block's makefile.
+# A failed build is tried once more from an empty folder, because the
+# hierarchical build can run the block's build twice at once and break it.
 build_bench() {
   local try
   for try in 1 2; do
-    [[ -e "$1/build/$2/tb" ]] ||
+    [[ -e "$1/build/$2/tb" ]] || {
+      rm -rf "$1/build/$2"
       make -C "$1" --no-print-directory BUILD=build JOBS=2 \
         EXTRA_router="--hierarchical dv/mutants/hier_router.vlt" "build/$2/tb" >> "$1/../build_$2.log" 2>&1
+    }
   done
   [[ -e "$1/build/$2/tb" ]]
 }

@@ -49,6 +49,7 @@ ci: results-reset
 	-@$(MAKE) --no-print-directory elab
 	-@$(MAKE) --no-print-directory coverage
 	-@$(MAKE) --no-print-directory formal
+	-@$(MAKE) --no-print-directory mutants
 	@dv/summary.sh $(RESULTS)
 
 results-reset:
@@ -185,11 +186,13 @@ gatesim-reset: gate-netlist
 	 if grep -q "^TEST PASSED: gate_reset" $(BUILD)/gate/reset.log && ! grep -q "^TEST FAILED" $(BUILD)/gate/reset.log; \
 	 then echo "PASS gatesim-reset"; else tail -25 $(BUILD)/gate/reset.log; echo "FAIL gatesim-reset"; exit 1; fi
 
-# Mutation table rows, each applied to a copy of the tree (outside CI)
+# Mutation table rows, each applied to its own copy of the tree, four side by side
+# with two compile jobs each
+MUTANT_JOBS ?= 4
 .PHONY: mutants
 mutants:
-	@mkdir -p $(BUILD)/mutants
-	@dv/mutants/run.sh -b $(BUILD)/mutants -r $(RESULTS)
+	@mkdir -p $(BUILD)
+	@dv/mutants/run.sh -b $(BUILD) -j $(MUTANT_JOBS) -r $(RESULTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -887,6 +887,140 @@ task automatic run_test(string name);
     "first_cycle_access": test_first_cycle_access();
     "vc2_backlog": test_vc2_backlog();
     "table_write_traffic": test_table_write_traffic();
+    "credit_overflow_vcs": test_credit_overflow_vcs();
+    "remote_access": test_remote_access();
+    "vc2_slot_order": test_vc2_slot_order();
     default: fail("tb", {"unknown test ", name});
   endcase
+endtask
+
+// CREDIT_OVERFLOW from a spurious credit on each VC alone, then on two VCs in one cycle
+task automatic test_credit_overflow_vcs();
+  reset_plan();
+  configure(4, 4, 1, 1, 'hF);
+  for (int vc = 0; vc < 3; vc++) begin
+    `SET_PEER(East, spurious[vc], 1)
+    fa_ref_add_errors(pos_x, pos_y, ErrCreditOverflow, 1);
+    repeat (10) @(posedge clk);
+    check_errors();
+  end
+  `SET_PEER(East, spurious[0], 1)
+  `SET_PEER(East, spurious[1], 1)
+  fa_ref_add_errors(pos_x, pos_y, ErrCreditOverflow, 2);
+  repeat (10) @(posedge clk);
+  check_errors();
+  final_checks();
+endtask
+
+// Next VC2 flit out of a torus port
+task automatic wait_vc2(int port, string what, output flit_t flit);
+  int waited = 0;
+  flit = '0;
+  while (!(out_valid[port] && out_vc[port] == 2)) begin
+    @(posedge clk);
+    if (++waited == 500) begin
+      fail("remote", $sformatf("%s: no VC2 flit left %s", what, port_name(port)));
+      return;
+    end
+  end
+  flit = out_flit[port];
+  @(posedge clk);
+endtask
+
+// Remote status once the access in flight has ended
+task automatic wait_remote(string what, output logic [31:0] status);
+  int polls = 0;
+  do begin
+    apb.read_word(RegRemoteStatus, status);
+    if (++polls == 200) begin
+      fail("remote", $sformatf("%s: still busy, status 0x%02h", what, status));
+      return;
+    end
+  end while (status[0]);
+endtask
+
+// Remote access with the east neighbour at (2,1): its read answered here, a
+// read from here whose address register is rewritten while the response is
+// due, and a read that times out and then gets its late response
+task automatic test_remote_access();
+  flit_t flit;
+  logic [31:0] status;
+  int tag;
+  reset_plan();
+  configure(4, 4, 1, 1, 'hF);
+
+  // A read from the neighbour, with tag 2
+  `ON_PEER(East, send(2, make_read(pos_x, pos_y, RegPosition, pos_x + 1, pos_y, 2)))
+  wait_vc2(East, "answer", flit);
+  if (flit !== make_mgmt(TypeResponse + 2, pos_x + 1, pos_y, RegPosition, 0, 32'h0101))
+    fail("remote", $sformatf("answer to the east read is 0x%016h", flit));
+
+  // A read from here, answered after its address register has changed
+  apb.write_word(RegRemoteDest, {16'h0, 8'(pos_y), 8'(pos_x + 1)});
+  apb.write_word(RegRemoteAddr, RegId);
+  apb.write_word(RegRemoteCmd, 2);
+  wait_vc2(East, "read request", flit);
+  if (flit[63:61] != 3'(TypeRead) || flit[44:33] != 12'(RegId) || flit[31:16] != 16'h0101)
+    fail("remote", $sformatf("read request is 0x%016h", flit));
+  tag = int'(flit[1:0]);
+  apb.write_word(RegRemoteAddr, RegCtrl);
+  `ON_PEER(East, send(2, make_mgmt(TypeResponse + tag, pos_x, pos_y, RegId, 0, 32'hCAFE_0001)))
+  wait_remote("answered read", status);
+  check_word(RegRemoteStatus, 32'h2, 32'hFF, "answered read");
+  check_word(RegRemoteRdata, 32'hCAFE_0001, '1, "answered read");
+
+  // A read that times out holds its tag until the late response comes back
+  apb.write_word(RegRemoteTimeout, 20);
+  apb.write_word(RegRemoteCmd, 2);
+  wait_vc2(East, "second read request", flit);
+  tag = int'(flit[1:0]);
+  wait_remote("timed-out read", status);
+  check_word(RegRemoteStatus, 32'hA | 32'h10 << tag, 32'hFF, "timed-out read");
+  `ON_PEER(East, send(2, make_mgmt(TypeResponse + tag, pos_x, pos_y, RegCtrl, 0, 0)))
+  fa_ref_add_errors(pos_x, pos_y, ErrStrayResponse, 1);
+  repeat (30) @(posedge clk);
+  check_word(RegRemoteStatus, 32'hA, 32'hFF, "after the late response");
+  apb.write_word(RegRemoteTimeout, 32'h10000);
+  final_checks();
+endtask
+
+// VC2 flits leaving west, in their order
+flit_t west_vc2[$];
+always @(posedge clk) if (out_valid[West] && out_vc[West] == 2) west_vc2.push_back(out_flit[West]);
+
+// VC2 keeps its arrival order inside an input when its slots free out of order.
+// West credits are held, so west-bound writes wait in the east input. A local
+// write ahead of each pair leaves the slots of the later writes out of their order.
+task automatic test_vc2_slot_order();
+  flit_t sent[$];
+  flit_t flit;
+  int waited = 0;
+  reset_plan();
+  configure(4, 4, 1, 1, 'hF);
+  hold_credit(West, 2, 1);
+  west_vc2.delete();
+  for (int i = 0; i < router_credits[West]; i++) begin
+    flit = make_mgmt(TypeWrite, pos_x - 1, pos_y, RegRemoteWdata, 0, 32'h100 + i);
+    `ON_PEER(East, send(2, flit))
+    sent.push_back(flit);
+  end
+  repeat (50) @(posedge clk);
+  for (int pair = 0; pair < 3; pair++) begin
+    `ON_PEER(East, send(2, make_mgmt(TypeWrite, pos_x, pos_y, RegRemoteWdata, 0, 32'h300 + pair)))
+    for (int i = 0; i < 2; i++) begin
+      flit = make_mgmt(TypeWrite, pos_x - 1, pos_y, RegRemoteWdata, 0, 32'h200 + 2 * pair + i);
+      `ON_PEER(East, send(2, flit))
+      sent.push_back(flit);
+      repeat (50) @(posedge clk);
+    end
+  end
+  hold_credit(West, 2, 0);
+  while (west_vc2.size() < sent.size() && waited++ < 2000) @(posedge clk);
+  if (west_vc2.size() != sent.size())
+    fail("vc2_slot_order", $sformatf("%0d of %0d west writes left", west_vc2.size(), sent.size()));
+  foreach (west_vc2[i])
+    if (i < sent.size() && west_vc2[i] != sent[i])
+      fail("vc2_slot_order", $sformatf("west write %0d is 0x%016h, expected 0x%016h", i,
+                                       west_vc2[i], sent[i]));
+  final_checks();
 endtask

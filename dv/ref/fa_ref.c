@@ -91,6 +91,11 @@ static void check_started(void)
         fail("fa_ref_reset has not been called");
 }
 
+int fa_ref_started(void)
+{
+    return routers != NULL;
+}
+
 static struct router *router_at(int x, int y)
 {
     check_started();

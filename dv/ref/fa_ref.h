@@ -36,6 +36,7 @@ int fa_ref_hop(int x, int y, int in_port, int in_vc, int tree, int *vc1_mask);
 void fa_ref_inject(int x, int y, int step, long long flit);
 int fa_ref_deliver(int x, int y, int step, long long flit);
 int fa_ref_release(int x, int y, int step);
+int fa_ref_started(void);
 int fa_ref_pending(int x, int y, int step);
 
 /* Copies caught by a port change or a router reset. A copy of a stamped

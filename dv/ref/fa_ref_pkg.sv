@@ -3,6 +3,7 @@ package fa_ref_pkg;
 
   // Configuration
   import "DPI-C" function void fa_ref_reset(input int width, input int height);
+  import "DPI-C" function int fa_ref_started();
   import "DPI-C" function void fa_ref_set_port_enable(input int x, input int y, input int mask);
   import "DPI-C" function void fa_ref_set_entry(input int x, input int y, input int tree,
                                                 input int mask);

@@ -70,8 +70,8 @@ module fa_tb_core #(
 
   initial begin
     inj_tvalid = 0;
-    inj_tdata = '0;
-    ej_tready = 0;
+    inj_tdata  = '0;
+    ej_tready  = 0;
   end
 
   function automatic void add_spike(int step, flit_t flit);
@@ -98,10 +98,10 @@ module fa_tb_core #(
   // when they are taken
   function automatic longint queue_beat(flit_t flit, int step, bit spike, int gap);
     beat_t beat;
-    beat.flit = flit;
-    beat.step = step;
+    beat.flit  = flit;
+    beat.step  = step;
     beat.spike = spike;
-    beat.gap = gap;
+    beat.gap   = gap;
     beats.push_back(beat);
     return ++queued;
   endfunction
@@ -138,7 +138,7 @@ module fa_tb_core #(
 
   // The planned spikes of a step in random order with random gaps, then the token
   task automatic inject_step(int step);
-    flit_t spikes[$];
+    flit_t  spikes[$];
     longint last;
     foreach (plan[i]) if (plan[i].step == step) spikes.push_back(plan[i].flit);
     spikes.shuffle();
@@ -170,8 +170,9 @@ module fa_tb_core #(
         beat_t beat;
         beat = beats.pop_front();
         if (beat.step > releases + (release_strobe ? 1 : 0))
-          fail(name, $sformatf("beat 0x%016h of step %0d taken after %0d releases", beat.flit,
-                               beat.step, releases));
+          fail(name, $sformatf(
+               "beat 0x%016h of step %0d taken after %0d releases", beat.flit, beat.step, releases
+               ));
         if (beat.spike) begin
           fa_ref_inject(x, y, beat.step, with_source(beat.flit, x, y));
           injected++;
@@ -181,11 +182,11 @@ module fa_tb_core #(
       end
       if (beats.size() != 0 && !head_shown) begin
         head_shown = 1;
-        gap_left = beats[0].gap;
+        gap_left   = beats[0].gap;
       end
       if (beats.size() != 0 && gap_left == 0) begin
         inj_tvalid <= 1;
-        inj_tdata <= beats[0].flit;
+        inj_tdata  <= beats[0].flit;
       end else begin
         inj_tvalid <= 0;
         if (gap_left > 0) gap_left--;
@@ -213,7 +214,7 @@ module fa_tb_core #(
       if (ej_valid_held && !(ej_tvalid && ej_tdata == ej_data_held))
         fail(name, "ej_tdata changed or ej_tvalid fell before the handshake");
       ej_valid_held <= ej_tvalid && !ej_tready;
-      ej_data_held <= ej_tdata;
+      ej_data_held  <= ej_tdata;
 
       if (ej_tvalid && ej_tready) begin
         int step;
@@ -225,25 +226,32 @@ module fa_tb_core #(
         step = (parity == releases % 2) ? releases : releases + 1;
         if (side_step.exists(ej_tdata)) begin
           if (side_step[ej_tdata] != step)
-            fail(name, $sformatf("delivery 0x%016h of step %0d seen in step %0d", ej_tdata,
-                                 side_step[ej_tdata], step));
+            fail(
+                name, $sformatf(
+                "delivery 0x%016h of step %0d seen in step %0d", ej_tdata, side_step[ej_tdata], step
+                ));
           side_step.delete(ej_tdata);
         end else if (fa_ref_deliver(x, y, step, ej_tdata) != 0) begin
-          fail(name, $sformatf("delivery 0x%016h (id %0d) not expected in step %0d", ej_tdata,
-                               fid(ej_tdata), step));
+          fail(name, $sformatf(
+               "delivery 0x%016h (id %0d) not expected in step %0d", ej_tdata, fid(ej_tdata), step
+               ));
         end
       end
 
-      if (release_strobe) begin
+      // A strobe before the test has set up the model is a design fault, and
+      // the model would stop the run before any check could report it
+      if (release_strobe && fa_ref_started() == 0) begin
+        fail(name, "release strobe before the test started");
+      end else if (release_strobe) begin
         if (release_parity != 1'(releases))
           fail(name, $sformatf("release %0d has parity %0d", releases, release_parity));
         missing = fa_ref_release(x, y, releases);
         if (missing != 0)
-          fail(name, $sformatf("release of step %0d with %0d expected spikes missing", releases,
-                               missing));
+          fail(name, $sformatf(
+               "release of step %0d with %0d expected spikes missing", releases, missing));
         foreach (side_step[flit])
-          if (side_step[flit] == releases)
-            fail(name, $sformatf("release of step %0d before 0x%016h arrived", releases, flit));
+        if (side_step[flit] == releases)
+          fail(name, $sformatf("release of step %0d before 0x%016h arrived", releases, flit));
         releases <= releases + 1;
         last_release_cycle <= cycle;
       end

@@ -79,8 +79,17 @@ set budget(fa_mgmt) [list \
   out mq_room          $t_alloc_in \
   out p*               pin]
 
+# Ports of every unit, ahead of its own list. The configuration comes straight
+# from registers of the management unit, and the error increments only feed
+# the small group adders in front of the error counter registers, so a unit
+# that passes configuration through to an error increment keeps most of the
+# cycle for it.
+set common_budget [list \
+  in  cfg*             150 \
+  out err*             1500]
+
 proc boundary {unit direction name} {
-  foreach {dir pattern time} $::budget($unit) {
+  foreach {dir pattern time} [concat $::common_budget $::budget($unit)] {
     if {$dir eq $direction && [string match $pattern $name]} {
       return $time
     }

@@ -212,7 +212,9 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
      - The rules are added to "Reset of one router". The reference model takes
        back the rest of the route of every copy lost by them.
      - ``torus.reset_in_flight`` (4x4), ``torus.reset_in_flight_ring2`` (2x1
-       and 2x2). Both pass every check of the reset and the rejoin and fail
-       the later check that every link VC uses all its credits, because the
-       test traffic does not fill a few VCs with two credits (see the known
-       issues in the README)
+       and 2x2). After the rejoin, every enabled link VC must have all its
+       credits out at once at least once in steps t+1 to t+3, so a credit lost
+       in the reset or the rejoin fails the test, and a gained one fails the
+       credit check of every send. To fill every VC, the ejection of half the
+       tiles, as on a checkerboard, is held for 600 cycles at the start of
+       steps t+1 and t+2, and that of the other half at the start of step t+3.

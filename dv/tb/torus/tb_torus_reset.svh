@@ -40,6 +40,7 @@
     wire_t wires[MaxTiles][4][$];
     int credits_on_wire[MaxTiles][4];
     int max_outstanding[MaxTiles][4][2];
+    int window_outstanding[MaxTiles][4][2];
     longint last_activity = 0;
 
     // The reset router, as the fabric sees it and as the predictions assume
@@ -196,9 +197,12 @@
             if (link_vc[t][p] < 2 && ftype(link_flit[t][p]) == TypeSpike)
               arrive(t, p, int'(link_vc[t][p]), link_flit[t][p]);
           end
-          for (int v = 0; v < 2; v++)
+          for (int v = 0; v < 2; v++) begin
             if (link_outstanding[t][p][v] > max_outstanding[t][p][v])
               max_outstanding[t][p][v] = link_outstanding[t][p][v];
+            if (link_outstanding[t][p][v] > window_outstanding[t][p][v])
+              window_outstanding[t][p][v] = link_outstanding[t][p][v];
+          end
         end
       end
     endfunction
@@ -589,29 +593,51 @@
       end
     endfunction
 
-    function void clear_maxima();
+    // Holds the ejection of every tile of one colour of the checkerboard for a
+    // while. Spikes then wait at the far end of every link toward those tiles,
+    // so each VC of those links fills up even when a link with one credit
+    // upstream paces its spikes, as the dateline link does for VC1.
+    task hold_colour(int colour, int cycles);
       foreach (tiles[i])
-        for (int p = 0; p < NumTorus; p++) max_outstanding[tiles[i]][p] = '{0, 0};
+        if ((env.tile_x(tiles[i]) + env.tile_y(tiles[i])) % 2 == colour) knob_stall[tiles[i]] = 1;
+      repeat (cycles) @(negedge clk);
+      foreach (tiles[i]) knob_stall[tiles[i]] = 0;
+    endtask
+
+    function void clear_maxima(bit window);
+      foreach (tiles[i])
+        for (int p = 0; p < NumTorus; p++) begin
+          max_outstanding[tiles[i]][p] = '{0, 0};
+          if (window) window_outstanding[tiles[i]][p] = '{0, 0};
+        end
     endfunction
 
-    // Every link and live spike VC must have used all its credits at once
-    function void check_full_credits(string what);
+    // Every link and live spike VC must have used all its credits at once, so
+    // that a credit lost or gained in the reset and the rejoin shows. One step
+    // alone may not load a VC that fully, so a step is only reported and the
+    // window after the rejoin is checked.
+    function void check_full_credits(string what, bit window);
       int checked = 0;
+      int full = 0;
       foreach (tiles[i]) begin
         int t = tiles[i];
         for (int p = 0; p < NumTorus; p++) begin
           if (!port_mask[t][p]) continue;
           for (int v = 0; v < 2; v++) begin
+            int reached = window ? window_outstanding[t][p][v] : max_outstanding[t][p][v];
             if (v == 0 && link_dateline[t][p]) continue;
             checked++;
-            if (max_outstanding[t][p][v] != link_credits[t][p])
-              fail(env.link_name(t, p), $sformatf(
-                   "%s: VC%0d reached %0d of its %0d credits", what, v,
-                   max_outstanding[t][p][v], link_credits[t][p]));
+            if (reached == link_credits[t][p]) full++;
+            else if (window)
+              fail(env.link_name(t, p), $sformatf("%s: VC%0d reached %0d of its %0d credits",
+                                                  what, v, reached, link_credits[t][p]));
+            else
+              $display("%s: %s VC%0d reached %0d of its %0d credits", what,
+                       env.link_name(t, p), v, reached, link_credits[t][p]);
           end
         end
       end
-      $display("%s: %0d link VCs each used all their credits", what, checked);
+      $display("%s: %0d of %0d link VCs used all their credits at once", what, full, checked);
     endfunction
 
     task run(string name, int run_width, int run_height, int victim_x, int victim_y);
@@ -804,12 +830,20 @@
       tokens_taken[victim] = step_reset + 1;
       hold_pending[victim] = 0;
 
+      // The victim's core lost its plan in the reset, so its ring spikes are
+      // planned again. On a ring of two they are the only spikes on VC0 of
+      // its outputs that are not dateline links.
+      for (int step = step_reset + 1; step < step_reset + 4; step++)
+        foreach (tree_users[victim][j])
+          if (tree_users[victim][j] >= 32) env.add_spikes(victim, step, tree_users[victim][j], 6);
+
       // Step 5: steps 3 and 4 under back-pressure, an idle spell, then step 5
       foreach (tiles[i]) knob_ready[tiles[i]] = 30;
-      clear_maxima();
+      clear_maxima(1);
       env.run_steps_all(step_reset + 1, 2);
+      hold_colour(0, 600);
       env.wait_cores();
-      check_full_credits("steps 3 and 4");
+      check_full_credits("steps 3 and 4", 0);
       foreach (tiles[i]) knob_ready[tiles[i]] = 100;
       settle("steps 3 and 4", 200, 5000);
       foreach (tiles[i])
@@ -817,10 +851,12 @@
           if (!link_quiet[tiles[i]][p])
             fail(env.link_name(tiles[i], p), "credits still out after the idle spell");
       foreach (tiles[i]) knob_ready[tiles[i]] = 30;
-      clear_maxima();
+      clear_maxima(0);
       env.run_steps_all(step_reset + 3, 1);
+      hold_colour(1, 600);
       env.wait_cores();
-      check_full_credits("step 5");
+      check_full_credits("step 5", 0);
+      check_full_credits("steps 3 to 5", 1);
       foreach (tiles[i]) knob_ready[tiles[i]] = 100;
       env.finish_run(step_reset + 4);
       flight_on = 0;

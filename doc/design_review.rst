@@ -222,17 +222,18 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
 Formal proofs
 -------------
 
-``make formal`` proves four properties with SymbiYosys on the router built with
-the east, west and local ports, 2 slots per VC and a 4-word route table (see
-"Build options" in the interface specification). Each property is also written
-as concurrent assertions in the bound checkers, so every test checks it at full
-size. The harness holds the configuration at symbolic legal values from reset
-on: position, ring width (1 to 256, height 1), port enables and output credits
-(1 to 8). The outputs of the management unit are cut, so route table commands,
-management flits toward the local input and the responder's room are free in
-every cycle. The management unit itself is therefore not covered by the proofs,
-and the flush parity is never written, as lock C requires while a port is
-enabled. The neighbours and the core are free within these rules:
+``make formal`` runs four proofs with SymbiYosys, of which three close, on the
+router built with the east, west and local ports, 2 slots per VC and a 4-word
+route table (see "Build options" in the interface specification). Each property
+is also written as concurrent assertions in the bound checkers, so every test
+checks it at full size. The harness holds the configuration at symbolic legal
+values from reset on: position, ring width (1 to 256, height 1), port enables
+and output credits (1 to 8). The outputs of the management unit are cut, so
+route table commands, management flits toward the local input and the
+responder's room are free in every cycle. The management unit itself is
+therefore not covered by the proofs, and the flush parity is never written, as
+lock C requires while a port is enabled. The neighbours and the core are free
+within these rules:
 
 * A neighbour sends on a VC only while it holds a credit of that VC, starting
   from 1 or 2 credits (at most our pool), and may send any type on any VC,

@@ -870,6 +870,274 @@ task automatic test_table_write_traffic();
     fail("table", $sformatf("word of trees 200 to 203 reads 0x%08h after the writes", word));
 endtask
 
+// VC2 flits and credit bubbles seen at the torus ports
+flit_t vc2_out[4][$];
+bit vc2_credit_bubble[4][$];
+int bubbles_without_credit = 0;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    for (int p = 0; p < 4; p++) begin
+      if (out_valid[p] && out_vc[p] == 2) vc2_out[p].push_back(out_flit[p]);
+      if (in_credit[p][2]) vc2_credit_bubble[p].push_back(in_bubble[p]);
+      else if (in_bubble[p]) bubbles_without_credit++;
+    end
+  end
+end
+
+function automatic void clear_vc2_log();
+  for (int p = 0; p < 4; p++) begin
+    vc2_out[p].delete();
+    vc2_credit_bubble[p].delete();
+  end
+endfunction
+
+// Next hop of a management flit at this tile, x first and the shorter way round
+function automatic int mgmt_hop(int dest_x, int dest_y);
+  int dx = (dest_x - pos_x + width) % width;
+  int dy = (dest_y - pos_y + height) % height;
+  if (dx != 0) return 2 * dx <= width ? East : West;
+  if (dy != 0) return 2 * dy <= height ? North : South;
+  return Local;
+endfunction
+
+// Wait for exactly one VC2 flit, on the given output only
+task automatic expect_vc2_out(int port, flit_t flit, string what);
+  int total;
+  for (int wait_cycles = 0; vc2_out[port].size() == 0 && wait_cycles < 200; wait_cycles++)
+    @(posedge clk);
+  repeat (20) @(posedge clk);
+  total = 0;
+  for (int p = 0; p < 4; p++) total += vc2_out[p].size();
+  if (vc2_out[port].size() == 0) begin
+    fail("vc2", $sformatf("%s: no VC2 flit on the %s output", what, port_name(port)));
+  end else begin
+    if (vc2_out[port][0] != flit)
+      fail("vc2", $sformatf("%s: %s output sent 0x%016h, expected 0x%016h", what,
+                            port_name(port), vc2_out[port][0], flit));
+    if (total != 1) fail("vc2", $sformatf("%s: %0d VC2 flits left, expected 1", what, total));
+  end
+  for (int p = 0; p < 4; p++) vc2_out[p].delete();
+endtask
+
+// Management flits from every torus input, straight, turning and to the local unit
+task automatic test_vc2_paths();
+  int in_ports[12] = '{East, East, East, East, West, West, West, West, North, North, South, South};
+  int dest_xs[12] = '{0, 1, 1, 1, 2, 1, 1, 1, 1, 1, 1, 1};
+  int dest_ys[12] = '{1, 2, 0, 1, 1, 2, 0, 1, 0, 1, 2, 1};
+  int out_ports[12] = '{West, North, South, Local, East, North, South, Local, South, Local, North,
+                        Local};
+  reset_plan();
+  configure(4, 4, 1, 1, 'hF);
+  repeat (10) @(posedge clk);
+  clear_vc2_log();
+
+  for (int n = 0; n < 12; n++) begin
+    string what = $sformatf("%s to %s", port_name(in_ports[n]),
+                            out_ports[n] == Local ? "local" : port_name(out_ports[n]));
+    if (mgmt_hop(dest_xs[n], dest_ys[n]) != out_ports[n])
+      fail("tb", $sformatf("%s: destination (%0d,%0d) routes elsewhere", what, dest_xs[n],
+                           dest_ys[n]));
+    if (out_ports[n] == Local) begin
+      // A write of REMOTE_TIMEOUT shows that the flit reached the responder
+      logic [31:0] value = 32'(24'h100000 + 24'(n) * 24'h1111);
+      logic [31:0] data;
+      int polls = 0;
+      `ON_PEER(in_ports[n], send(2, make_mgmt(TypeWrite, dest_xs[n], dest_ys[n], RegRemoteTimeout,
+                                              0, value)))
+      do begin
+        apb.read_word(RegRemoteTimeout, data);
+      end while (data[23:0] != value[23:0] && ++polls < 100);
+      if (data[23:0] != value[23:0])
+        fail("vc2", $sformatf("%s: REMOTE_TIMEOUT reads 0x%06h, expected 0x%06h", what,
+                              data[23:0], value[23:0]));
+      repeat (20) @(posedge clk);
+      for (int p = 0; p < 4; p++)
+        if (vc2_out[p].size() != 0)
+          fail("vc2", $sformatf("%s: a VC2 flit left on the %s output", what, port_name(p)));
+    end else begin
+      flit_t flit = make_mgmt(TypeWrite, dest_xs[n], dest_ys[n], RegRemoteWdata, 0,
+                              32'h5A00_0000 + 32'(n));
+      `ON_PEER(in_ports[n], send(2, flit))
+      expect_vc2_out(out_ports[n], flit, what);
+    end
+  end
+  final_checks();
+
+  // No output of this tile is a dateline output, so no credit may carry a bubble
+  if (bubbles_without_credit != 0) fail("vc2", "bubble bit without a VC2 credit");
+  for (int p = 0; p < 4; p++) begin
+    if (vc2_credit_bubble[p].size() == 0)
+      fail("vc2", $sformatf("no VC2 credit returned on the %s input", port_name(p)));
+    foreach (vc2_credit_bubble[p][k])
+      if (vc2_credit_bubble[p][k])
+        fail("vc2", $sformatf("bubble bit on a VC2 credit of the %s input", port_name(p)));
+  end
+endtask
+
+// Waits for the n-th VC2 credit returned on an input
+task automatic wait_vc2_credits(int port, int count, string what);
+  for (int wait_cycles = 0; vc2_credit_bubble[port].size() < count && wait_cycles < 200;
+       wait_cycles++)
+    @(posedge clk);
+  if (vc2_credit_bubble[port].size() < count)
+    fail("vc2", $sformatf("%s: %0d VC2 credits on the %s input, expected %0d", what,
+                          vc2_credit_bubble[port].size(), port_name(port), count));
+endtask
+
+// The critical bubble at the dateline east output of (3,1): a straight flit takes
+// the mark and the west input returns the bubble bit; a bubble from downstream
+// gives the mark back, and an entering flit then needs a mark handoff upstream
+task automatic test_vc2_mark();
+  flit_t straight[3];
+  flit_t entering;
+  int requests;
+  reset_plan();
+  router_credits[East] = 2;
+  configure(4, 4, 3, 1, 'hF);
+  repeat (10) @(posedge clk);
+  clear_vc2_log();
+  for (int n = 0; n < 3; n++)
+    straight[n] = make_mgmt(TypeWrite, 0, 1, RegRemoteWdata, 0, 32'hB000_0000 + 32'(n));
+  entering = make_mgmt(TypeWrite, 0, 1, RegRemoteWdata, 0, 32'hC000_0000);
+  if (mgmt_hop(0, 1) != East) fail("tb", "destination (0,1) does not route east");
+  hold_credit(East, 2, 1);
+
+  // The first straight flit takes the unmarked credit
+  `ON_PEER(West, send(2, straight[0]))
+  wait_vc2_credits(West, 1, "first straight flit");
+  expect_vc2_out(East, straight[0], "first straight flit");
+
+  // The second takes the mark, and its slot goes back as the bubble
+  `ON_PEER(West, send(2, straight[1]))
+  wait_vc2_credits(West, 2, "second straight flit");
+  expect_vc2_out(East, straight[1], "second straight flit");
+  vc2_log_check(West, 2'b10, 2, "straight flits");
+
+  // Downstream hands the mark back with the first credit
+  `SET_PEER(East, bubble_next, 1)
+  hold_credit(East, 2, 0);
+  repeat (20) @(posedge clk);
+  hold_credit(East, 2, 1);
+
+  // A straight flit leaves the mark on the last credit, so the entering write
+  // must ask for the mark to move upstream before it can leave
+  `ON_PEER(West, send(2, straight[2]))
+  wait_vc2_credits(West, 1, "third straight flit");
+  expect_vc2_out(East, straight[2], "third straight flit");
+  vc2_log_check(West, 2'b00, 1, "third straight flit");
+  `GET_PEER(West, requests, tx_mark_requests)
+  if (requests != 0) fail("vc2", $sformatf("%0d mark requests before the entering flit", requests));
+  write_expect(RegRemoteDest, 32'h0000_0100, 'hF, 0, "REMOTE_DEST (0,1)");
+  write_expect(RegRemoteAddr, RegRemoteWdata, 'hF, 0, "REMOTE_ADDR");
+  write_expect(RegRemoteWdata, entering[31:0], 'hF, 0, "REMOTE_WDATA");
+  write_expect(RegRemoteCmd, 1, 'h1, 0, "remote write");
+  wait_remote_idle("entering write");
+  expect_vc2_out(East, entering, "entering flit");
+  `GET_PEER(West, requests, tx_mark_requests)
+  if (requests != 1)
+    fail("vc2", $sformatf("%0d mark requests on west_in_mark_req, expected 1", requests));
+
+  hold_credit(East, 2, 0);
+  if (bubbles_without_credit != 0) fail("vc2", "bubble bit without a VC2 credit");
+  final_checks();
+endtask
+
+// Bubble bits of the VC2 credits on an input since the last check, bit k for credit k
+function automatic void vc2_log_check(int port, logic [7:0] expected_bits, int count,
+                                      string what);
+  string seen = "";
+  string want = "";
+  foreach (vc2_credit_bubble[port][k]) seen = {seen, $sformatf(" %0d", vc2_credit_bubble[port][k])};
+  for (int k = 0; k < count; k++) want = {want, $sformatf(" %0d", expected_bits[k])};
+  if (seen != want)
+    fail("vc2", $sformatf("%s: bubble bits of the %s VC2 credits are%s, expected%s", what,
+                          port_name(port), seen, want));
+  vc2_credit_bubble[port].delete();
+endfunction
+
+// Reset while the management unit holds a remote write and the west output is
+// sending, then every output stays idle and no credit comes back
+logic reset_was_high = 1;
+bit west_busy_at_reset = 0;
+bit reset_edge_seen = 0;
+always @(posedge clk) begin
+  reset_was_high <= rst_n;
+  if (reset_was_high && !rst_n) begin
+    reset_edge_seen = 1;
+    west_busy_at_reset = out_valid[West];
+  end
+end
+
+task automatic test_reset_held_flits();
+  logic [31:0] status;
+  int backlog;
+  int idle_errors = 0;
+  reset_plan();
+  set_entry(120, 1 << West);
+  configure(4, 4, 1, 1, 'hF);
+
+  // Remote writes toward (2,1) fill the east credits and the local VC2 pool, and
+  // the last one stays in the management unit
+  hold_credit(East, 2, 1);
+  backlog = router_credits[East] + 8;
+  write_expect(RegRemoteDest, 32'h0000_0102, 'hF, 0, "REMOTE_DEST (2,1)");
+  write_expect(RegRemoteAddr, RegRemoteWdata, 'hF, 0, "REMOTE_ADDR");
+  for (int n = 0; n < backlog; n++) begin
+    write_expect(RegRemoteCmd, 1, 'h1, 0, "remote write");
+    wait_remote_idle($sformatf("remote write %0d", n));
+  end
+  write_expect(RegRemoteCmd, 1, 'h1, 0, "held remote write");
+  repeat (50) @(posedge clk);
+  apb.read_word(RegRemoteStatus, status);
+  if (!status[0]) fail("reset", "the last remote write left although the VC2 pool is full");
+
+  // A stream of spikes from east to west keeps the west output busy
+  for (int n = 0; n < 300; n++) void'(send_spike(East, 0, step_now, 120));
+  while (peer_received(West, 0) < 40) @(posedge clk);
+  reset_edge_seen = 0;
+  rst_n <= 0;
+  repeat (8) @(posedge clk);
+  if (!reset_edge_seen || !west_busy_at_reset)
+    fail("reset", "the west output was not sending in the first cycle of reset");
+  for (int p = 0; p < 4; p++) begin
+    `ON_PEER(p, stop())
+    hold_credit(p, 2, 0);
+  end
+  expected.delete();
+  peer_plan.delete();
+  core.plan.delete();
+  core.restart(0);
+  rst_n <= 1;
+  step_now = 0;
+
+  // Idle outputs and no credit for the flits that the reset removed
+  repeat (100) begin
+    @(posedge clk);
+    for (int p = 0; p < 4; p++)
+      if (out_valid[p] || in_credit[p] != 0 || in_bubble[p] || in_mark_req[p] || out_mark_ack[p])
+        idle_errors++;
+    if (ej_tvalid || release_strobe || inj_tready) idle_errors++;
+  end
+  if (idle_errors != 0)
+    fail("reset", $sformatf("%0d output events in the 100 cycles after reset", idle_errors));
+  check_word(RegRemoteStatus, 0, 'hFF, "REMOTE_STATUS after reset");
+  check_word(RegFlush, 'h4, 'h01FF_000F, "FLUSH after reset");
+
+  // A clean step afterwards, with a management flit through the same outputs
+  configure(4, 4, 1, 1, 'hF);
+  clear_vc2_log();
+  for (int n = 0; n < 20; n++) void'(send_spike(East, 0, 0, 120));
+  begin
+    flit_t flit = make_mgmt(TypeWrite, 0, 1, RegRemoteWdata, 0, 32'hD000_0001);
+    `ON_PEER(East, send(2, flit))
+    expect_vc2_out(West, flit, "management flit after reset");
+  end
+  close_step(0);
+  step_now = 1;
+  final_checks();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "unicast_multicast": test_unicast_multicast();
@@ -887,6 +1155,9 @@ task automatic run_test(string name);
     "first_cycle_access": test_first_cycle_access();
     "vc2_backlog": test_vc2_backlog();
     "table_write_traffic": test_table_write_traffic();
+    "vc2_paths": test_vc2_paths();
+    "vc2_mark": test_vc2_mark();
+    "reset_held_flits": test_reset_held_flits();
     default: fail("tb", {"unknown test ", name});
   endcase
 endtask

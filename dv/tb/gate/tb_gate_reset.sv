@@ -32,6 +32,14 @@ module tb_gate_reset;
   logic        west_in_bubble;
   logic        north_in_bubble;
   logic        south_in_bubble;
+  logic        east_in_mark_req;
+  logic        west_in_mark_req;
+  logic        north_in_mark_req;
+  logic        south_in_mark_req;
+  logic        east_out_mark_ack;
+  logic        west_out_mark_ack;
+  logic        north_out_mark_ack;
+  logic        south_out_mark_ack;
   logic        east_out_valid;
   logic        west_out_valid;
   logic        north_out_valid;
@@ -56,66 +64,82 @@ module tb_gate_reset;
   logic [31:0] prdata;
 
   fa_router dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .east_in_valid   (1'b0),
-      .east_in_vc      (in_vc),
-      .east_in_flit    (in_flit),
-      .east_in_credit  (east_in_credit),
-      .east_in_bubble  (east_in_bubble),
-      .east_out_valid  (east_out_valid),
-      .east_out_vc     (east_out_vc),
-      .east_out_flit   (east_out_flit),
-      .east_out_credit (out_credit),
-      .east_out_bubble (1'b0),
-      .west_in_valid   (1'b0),
-      .west_in_vc      (in_vc),
-      .west_in_flit    (in_flit),
-      .west_in_credit  (west_in_credit),
-      .west_in_bubble  (west_in_bubble),
-      .west_out_valid  (west_out_valid),
-      .west_out_vc     (west_out_vc),
-      .west_out_flit   (west_out_flit),
-      .west_out_credit (out_credit),
-      .west_out_bubble (1'b0),
-      .north_in_valid  (1'b0),
-      .north_in_vc     (in_vc),
-      .north_in_flit   (in_flit),
-      .north_in_credit (north_in_credit),
-      .north_in_bubble (north_in_bubble),
-      .north_out_valid (north_out_valid),
-      .north_out_vc    (north_out_vc),
-      .north_out_flit  (north_out_flit),
-      .north_out_credit(out_credit),
-      .north_out_bubble(1'b0),
-      .south_in_valid  (1'b0),
-      .south_in_vc     (in_vc),
-      .south_in_flit   (in_flit),
-      .south_in_credit (south_in_credit),
-      .south_in_bubble (south_in_bubble),
-      .south_out_valid (south_out_valid),
-      .south_out_vc    (south_out_vc),
-      .south_out_flit  (south_out_flit),
-      .south_out_credit(out_credit),
-      .south_out_bubble(1'b0),
-      .inj_tvalid      (1'b0),
-      .inj_tready      (inj_tready),
-      .inj_tdata       (inj_tdata),
-      .ej_tvalid       (ej_tvalid),
-      .ej_tready       (1'b1),
-      .ej_tdata        (ej_tdata),
-      .release_strobe  (release_strobe),
-      .release_parity  (release_parity),
-      .psel            (1'b0),
-      .penable         (1'b0),
-      .pwrite          (1'b0),
-      .paddr           (paddr),
-      .pwdata          (pwdata),
-      .pstrb           (pstrb),
-      .pprot           (pprot),
-      .prdata          (prdata),
-      .pready          (pready),
-      .pslverr         (pslverr)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .east_in_valid     (1'b0),
+      .east_in_vc        (in_vc),
+      .east_in_flit      (in_flit),
+      .east_in_credit    (east_in_credit),
+      .east_in_bubble    (east_in_bubble),
+      .east_out_valid    (east_out_valid),
+      .east_out_vc       (east_out_vc),
+      .east_out_flit     (east_out_flit),
+      .east_out_credit   (out_credit),
+      .east_out_bubble   (1'b0),
+      .east_in_mark_req  (east_in_mark_req),
+      .east_in_mark_ack  (1'b0),
+      .east_out_mark_req (1'b0),
+      .east_out_mark_ack (east_out_mark_ack),
+      .west_in_valid     (1'b0),
+      .west_in_vc        (in_vc),
+      .west_in_flit      (in_flit),
+      .west_in_credit    (west_in_credit),
+      .west_in_bubble    (west_in_bubble),
+      .west_out_valid    (west_out_valid),
+      .west_out_vc       (west_out_vc),
+      .west_out_flit     (west_out_flit),
+      .west_out_credit   (out_credit),
+      .west_out_bubble   (1'b0),
+      .west_in_mark_req  (west_in_mark_req),
+      .west_in_mark_ack  (1'b0),
+      .west_out_mark_req (1'b0),
+      .west_out_mark_ack (west_out_mark_ack),
+      .north_in_valid    (1'b0),
+      .north_in_vc       (in_vc),
+      .north_in_flit     (in_flit),
+      .north_in_credit   (north_in_credit),
+      .north_in_bubble   (north_in_bubble),
+      .north_out_valid   (north_out_valid),
+      .north_out_vc      (north_out_vc),
+      .north_out_flit    (north_out_flit),
+      .north_out_credit  (out_credit),
+      .north_out_bubble  (1'b0),
+      .north_in_mark_req (north_in_mark_req),
+      .north_in_mark_ack (1'b0),
+      .north_out_mark_req(1'b0),
+      .north_out_mark_ack(north_out_mark_ack),
+      .south_in_valid    (1'b0),
+      .south_in_vc       (in_vc),
+      .south_in_flit     (in_flit),
+      .south_in_credit   (south_in_credit),
+      .south_in_bubble   (south_in_bubble),
+      .south_out_valid   (south_out_valid),
+      .south_out_vc      (south_out_vc),
+      .south_out_flit    (south_out_flit),
+      .south_out_credit  (out_credit),
+      .south_out_bubble  (1'b0),
+      .south_in_mark_req (south_in_mark_req),
+      .south_in_mark_ack (1'b0),
+      .south_out_mark_req(1'b0),
+      .south_out_mark_ack(south_out_mark_ack),
+      .inj_tvalid        (1'b0),
+      .inj_tready        (inj_tready),
+      .inj_tdata         (inj_tdata),
+      .ej_tvalid         (ej_tvalid),
+      .ej_tready         (1'b1),
+      .ej_tdata          (ej_tdata),
+      .release_strobe    (release_strobe),
+      .release_parity    (release_parity),
+      .psel              (1'b0),
+      .penable           (1'b0),
+      .pwrite            (1'b0),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr)
   );
 
   // Sampled away from the clock edge, so a value is the settled one
@@ -128,6 +152,14 @@ module tb_gate_reset;
     if ($isunknown(west_in_bubble)) report(when, "west_in_bubble", 32'(west_in_bubble));
     if ($isunknown(north_in_bubble)) report(when, "north_in_bubble", 32'(north_in_bubble));
     if ($isunknown(south_in_bubble)) report(when, "south_in_bubble", 32'(south_in_bubble));
+    if ($isunknown(east_in_mark_req)) report(when, "east_in_mark_req", 32'(east_in_mark_req));
+    if ($isunknown(west_in_mark_req)) report(when, "west_in_mark_req", 32'(west_in_mark_req));
+    if ($isunknown(north_in_mark_req)) report(when, "north_in_mark_req", 32'(north_in_mark_req));
+    if ($isunknown(south_in_mark_req)) report(when, "south_in_mark_req", 32'(south_in_mark_req));
+    if ($isunknown(east_out_mark_ack)) report(when, "east_out_mark_ack", 32'(east_out_mark_ack));
+    if ($isunknown(west_out_mark_ack)) report(when, "west_out_mark_ack", 32'(west_out_mark_ack));
+    if ($isunknown(north_out_mark_ack)) report(when, "north_out_mark_ack", 32'(north_out_mark_ack));
+    if ($isunknown(south_out_mark_ack)) report(when, "south_out_mark_ack", 32'(south_out_mark_ack));
     if ($isunknown(east_out_valid)) report(when, "east_out_valid", 32'(east_out_valid));
     if ($isunknown(west_out_valid)) report(when, "west_out_valid", 32'(west_out_valid));
     if ($isunknown(north_out_valid)) report(when, "north_out_valid", 32'(north_out_valid));

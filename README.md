@@ -30,7 +30,9 @@ netlist serves every position of tori from 1x1 to 256x256.
 
 - Four credit-based torus ports and an AXI4-Stream local port, all 64 bits.
 - VC0 and VC1 for spikes on either side of each ring's dateline, VC2 for
-  management with a critical bubble per ring.
+  management with a critical bubble per ring. An output whose only VC2 credit
+  is the bubble hands it upstream, so remote access works with any initial
+  credit count from 1 to 8.
 - Route table of 4,096 five-bit output masks per input, in one
   `fakeram7_2048x39` macro each, writable per entry at any time.
 - Turn, U-turn, dateline and disabled-port checks with per-branch counting.
@@ -39,8 +41,11 @@ netlist serves every position of tori from 1x1 to 256x256.
 - Hardware flush of timesteps: flush tokens, per-channel flags, a release
   strobe per step, and a hold of the core that keeps the fabric within two
   steps.
-- APB4 registers, in-band remote reads and writes over VC2, 13 error classes
-  with sticky status and saturating counters.
+- APB4 registers, in-band remote reads and writes over VC2 with a stated
+  ordering per source and destination, 13 error classes with sticky status and
+  saturating counters.
+- Build options for reduced configurations (torus ports present, slots per VC,
+  table depth). The shipped build is the full five-port router.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the
 design is explained in [doc/architecture.rst](doc/architecture.rst), and the
@@ -51,70 +56,72 @@ register header for software is [sw/fa_regs.h](sw/fa_regs.h).
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | Synthesizable RTL (`fa_router.f`) and bound checkers (`fa_chk.f`) |
-| `dv/` | Reference model in C (`dv/ref`), testbenches (`dv/tb`), macro simulation model, test list, mutation table |
-| `model/` | Murphi models of the flush protocol |
-| `syn/` | Elaboration script, flow configuration and constraints |
+| `rtl/` | Synthesizable RTL (`fa_router.f`), bound checkers and cover modules (`fa_chk.f`) |
+| `dv/` | Reference model in C (`dv/ref`), testbenches (`dv/tb`), macro simulation model, test list, coverage report, mutation table |
+| `formal/` | SymbiYosys harness and proofs on the reduced three-port router |
+| `model/` | Murphi models of the flush protocol and of VC2 flow control |
+| `syn/` | Elaboration script, synthesis and layout configurations, constraints |
 | `sw/` | C register header |
 | `doc/` | Specification, architecture, design review |
 
 ## Use
 
-The test command is `make ci`. It runs lint (Verilator `-Wall` and slang),
-elaboration (Yosys, no latch, loop, undriven or multiply driven net) and every
-test in `dv/tests.list`, and ends with the line `N passed, N failed`. CI calls
-it through `.ci/run`. The tools needed are Verilator 5, slang, Yosys with
-`read_slang`, gcc and GNU make.
+The test command is `make ci`. It runs lint, elaboration, every test in
+`dv/tests.list` with coverage, the coverage report, the formal proofs and the
+mutation table, and ends with the line `N passed, N failed`. CI calls it
+through `.ci/run`, which installs the Debian packages it needs. The tools
+needed are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
+yices, eqy, ccache, gcc and GNU make.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator and slang on the shipped build with its checkers |
-| `make elab` | Yosys elaboration check of the whole router |
-| `make test` | Reference model self-test, unit and top-level testbenches |
-| `make model` | Murphi models of the flush protocol (outside CI, installs rumur) |
-| `make synth` | Stock OpenROAD flow synthesis and slow-corner timing (outside CI) |
-| `make mutants` | Runs the mutation table against its tests (outside CI) |
+| `make lint` | Verilator `-Wall` and slang on the shipped build with its checkers |
+| `make elab` | Yosys elaboration of the whole router: no latch, loop, undriven or multiply driven net |
+| `make test` | Reference model self-test, unit and top-level testbenches, every test from a random initial state seeded from its name |
+| `make coverage` | `make test` with the single-router and unit benches built for coverage, then line, branch and cover point figures from that run |
+| `make formal` | SymbiYosys proofs on the reduced three-port router, one line per property, and the harness's reachability covers |
+| `make mutants` | Each row of the mutation table on its own copy of the tree, against its test or eqy proof |
+| `make model` | Murphi models (outside CI, installs rumur) |
+| `make synth` | Stock OpenROAD flow synthesis of the full router and slow-corner timing (outside CI) |
+| `make pnr` | Layout of each unit at full size with the stock OpenROAD flow, and its sign-off check (outside CI) |
+| `make gatesim` | The `make synth` netlist in one router test (Verilator) and from X through reset (Icarus) (outside CI) |
+
+The full router is about 94,000 cells, past the 40,000 cells that a layout on
+these machines can take. We therefore lay out each unit on its own at full
+size, from one configuration (`syn/pnr/config.mk`) and one SDC
+(`syn/pnr/constraint.sdc`). Yosys with `read_slang` does not accept interface
+ports on the top module, so every unit is laid out inside a thin wrapper in
+`syn/pnr` that only gives it flat ports. Port delays are budgeted from the full
+router's `make synth` timing.
 
 ## Measured results
 
 The targets are the requirements' figures. Every figure below was measured
-by the make target named beside it, on the RTL of this release.
+by the make target named beside it.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Hop latency, idle router, every input to every output, every multicast branch | 3 cycles | 3 cycles for every pair, local to local included | `make test` (`router.latency`) |
-| Output busy under saturation, weighted single-destination traffic | at least 70% on every output | east 85.1%, west 83.7%, north 84.4%, south 84.6%, local 87.1% (seed 1) | `make test` (`router.saturation`) |
-| Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | 46 cycles against a bound of 50 (longest path 14 links) | `make test` (`torus.release_latency`) |
-| Clock, ASAP7 slow corner, after synthesis | 400 MHz (2.5 ns) | worst setup slack 268 ps, no negative slack, 94,329 cells | `make synth` |
+| Output busy under saturation, weighted single-destination traffic | at least 70% on every output | SATURATION_FIGURES | `make test` (`router.saturation`) |
+| Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | RELEASE_FIGURE | `make test` (`torus.release_latency`) |
+| Clock, ASAP7 slow corner, after synthesis | 400 MHz (2.5 ns) | SYNTH_FIGURE | `make synth` |
+| Line coverage of the RTL | at least 90% | LINE_FIGURE | `make coverage` |
+| Branch coverage of the RTL | at least 90% | BRANCH_FIGURE | `make coverage` |
+| Cover points of the test plan | every point hit | POINTS_FIGURE | `make coverage` |
+| Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | FORMAL_FIGURE | `make formal` |
+| Mutation table, 30 deliberate test bugs | every row killed or proved equivalent, at most two waived | MUTANT_FIGURE | `make mutants` |
+| Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after (netlist of the RTL before the VC2 handoff) | `make gatesim` (`gatesim-reset`) |
+| Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | LAYOUT_FIGURE | `make pnr` |
 
-The synthesis figure has ideal clocks and no wire load. Layout has not been
-run. The flush protocol models pass under `make model` (two models, and two
-negative models that must fail, each under five minutes).
+The synthesis figure has ideal clocks and no wire load. The line and branch
+figures count Verilator's points (a line point is a block of statements, a
+branch point one arm of a condition). The flush protocol models and the VC2
+flow-control model run under `make model`, each with negative variants that
+must fail.
 
 ## Known issues
 
-Each line is an open item with its reason. The first two are tests that stay
-in the suite and fail. `make ci` lists them and does not count them.
+Each line is an open item with its reason. A test listed as known stays in
+the suite, and `make ci` lists it without counting it.
 
-- `mgmt.bubble_idle_ring`: with 1 initial credit, the tile whose output holds a
-  ring's critical bubble can never send a management flit into that ring while
-  the ring is idle, because the bubble is its only VC2 credit and only a flit
-  passing straight through moves it. Remote access needs 2 or more initial
-  credits on the links of its path until this is fixed.
-- `mgmt.vc2_one_credit`: remote accesses from every tile with 1 initial credit
-  hang on rings of 2, 3 and 8. Rings of 2 and 3 follow from the item above. On
-  the ring of 8 straight traffic could move the bubble, and why it does not has
-  not been analysed, so a second fault may exist there.
-- The reset tests reset a router between steps with no flit on its links. A
-  reset with flits in flight on the links has not been tested.
-- Formal proofs, coverage and `make pnr` are not built yet. There is no
-  reduced three-port configuration yet. Only the table storage takes size
-  parameters.
-- `.ci/run` took 12.5 minutes on this machine, over the ten-minute aim,
-  mostly to build the Verilator testbenches.
-- The mutation table's first run against the tests named in its rows killed 14
-  of 30 faults and 15 survived. One row did not build and was removed, and a
-  later draw added one row that has not run yet. Most
-  survivors sit in the management unit and were run against a test that does
-  not exercise it. Each survivor still needs a test that kills it or an
-  equivalence proof, and the mutants do not run in CI yet.
+KNOWN_ISSUES

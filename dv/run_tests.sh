@@ -13,6 +13,10 @@ while read -r bench test seed flag; do
   name="$bench.$test.$seed"
   if [[ -z "${built[$bench]:-}" ]]; then
     if [[ "$bench" == ref ]]; then target="$build/ref/selftest"; else target="$build/$bench/tb"; fi
+    # A bench the side-by-side build left unfinished (for example killed for
+    # memory) is built again alone from an empty folder, because a broken
+    # hierarchical build does not recover in place
+    [[ "$bench" != ref && ! -e "$target" ]] && rm -rf "$build/$bench/obj"
     if make --no-print-directory "$target" > "$build/logs/build_$bench.log" 2>&1; then
       built[$bench]=ok
     else

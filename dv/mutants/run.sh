@@ -68,14 +68,16 @@ run_row() {
   copy_tree "$dir/mutant"
   ln -s "$root" "$dir/gold"
 
-  # Old text at its line, else its one occurrence in the file
+  # Old text at its line, else its occurrence nearest that line, because edits
+  # elsewhere in the file move lines and can repeat a short statement
   found=$(OLD="$old" awk '{ t = $0; gsub(/^[ \t]+|[ \t]+$/, "", t) } t == ENVIRON["OLD"] { print NR }' "$dir/mutant/$file")
   if [[ " $(echo $found) " != *" $line "* ]]; then
-    case $(wc -w <<< "$found") in
-      0) outcome=line-gone detail="old text not in $file" ;;
-      1) detail="line $line moved to $found; " line=$found ;;
-      *) outcome=not-unique detail="old text at lines $(echo $found) of $file" ;;
-    esac
+    if [[ -z "$found" ]]; then
+      outcome=line-gone detail="old text not in $file"
+    else
+      nearest=$(for n in $found; do echo "$(( n > line ? n - line : line - n )) $n"; done | sort -n | head -n 1 | cut -d' ' -f2)
+      detail="line $line moved to $nearest (text at lines $(echo $found)); " line=$nearest
+    fi
   fi
 
   if [[ -z "$outcome" ]]; then

@@ -102,26 +102,74 @@ by the make target named beside it.
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Hop latency, idle router, every input to every output, every multicast branch | 3 cycles | 3 cycles for every pair, local to local included | `make test` (`router.latency`) |
-| Output busy under saturation, weighted single-destination traffic | at least 70% on every output | SATURATION_FIGURES | `make test` (`router.saturation`) |
+| Output busy under saturation, weighted single-destination traffic | at least 70% on every output | east 82.1%, west 82.2%, north 88.2%, south 89.1%, local 86.0% (seed 1). Seeds 2 and 3, run by hand on the same bench with `+seed=`: lowest output 82.8% and 81.1% | `make test` (`router.saturation`) |
 | Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | RELEASE_FIGURE | `make test` (`torus.release_latency`) |
-| Clock, ASAP7 slow corner, after synthesis | 400 MHz (2.5 ns) | SYNTH_FIGURE | `make synth` |
-| Line coverage of the RTL | at least 90% | LINE_FIGURE | `make coverage` |
-| Branch coverage of the RTL | at least 90% | BRANCH_FIGURE | `make coverage` |
-| Cover points of the test plan | every point hit | POINTS_FIGURE | `make coverage` |
-| Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | FORMAL_FIGURE | `make formal` |
+| Clock, ASAP7 slow corner, after synthesis | 400 MHz (2.5 ns) | worst setup slack 299 ps, no negative slack, 95,027 cells | `make synth` |
+| Line coverage of the RTL | at least 90% | 99.6% (230 of 231 points) | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 96.2% (229 of 238 points) | `make coverage` |
+| Cover points of the test plan | every point hit | 115 of 115 hit | `make coverage` |
+| Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved. Progress not closed (see known issues) | `make formal` |
 | Mutation table, 30 deliberate test bugs | every row killed or proved equivalent, at most two waived | MUTANT_FIGURE | `make mutants` |
-| Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after (netlist of the RTL before the VC2 handoff) | `make gatesim` (`gatesim-reset`) |
-| Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | LAYOUT_FIGURE | `make pnr` |
+| Synthesized netlist in a router test | passes one top-level test | passes `router.unicast_multicast` | `make gatesim` (`gatesim-router`) |
+| Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
+| Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | 3 of 8 units laid out, each routed with no DRC violation, each missing setup against its unit budget (see known issues) | `make pnr` |
 
 The synthesis figure has ideal clocks and no wire load. The line and branch
 figures count Verilator's points (a line point is a block of statements, a
-branch point one arm of a condition). The flush protocol models and the VC2
-flow-control model run under `make model`, each with negative variants that
-must fail.
+branch point one arm of a condition). `make model` checks the flush protocol
+models and the VC2 flow-control model, each with negative variants that must
+fail. Its last run passed the VC2 models and their variants, and stopped the
+two flush models at the time limit (see known issues).
 
 ## Known issues
 
 Each line is an open item with its reason. A test listed as known stays in
 the suite, and `make ci` lists it without counting it.
 
-KNOWN_ISSUES
+- `formal-progress` is not closed. Its k-induction at depth 17 on the
+  allocator of the reduced build does not finish within the 480 s limit, so
+  the bound N = 16 is unconfirmed (a bounded search from reset found a wait of
+  10 cycles, so N is at least 11). Two formulations were tried, on the whole
+  reduced router and on the allocator alone. `make ci` lists it as known.
+- The proofs cut the management unit's outputs and hold the configuration at
+  symbolic legal values, so the management unit is not covered by them. The
+  full-size progress bound of 1,024 cycles in the allocator checker is a
+  simulation check, not a proved figure.
+- The torus and management benches are built without coverage, because a
+  `--hierarchical` Verilator 5.052 build with coverage crashes when it writes
+  its data at the end of a run. The line and branch figures come from the
+  single-router and unit benches, and the cover points from the single-router
+  bench.
+- Each VC2 cover point is hit by a single directed flit without contention,
+  and the bubble returned to the dateline output in `router.vc2_mark` comes
+  from the peer model, not from a downstream router.
+- `make pnr` has been run on three units so far, each routed with no DRC
+  violation and no unrouted net, and each missing setup against the unit
+  budgets of `syn/pnr/constraint.sdc`: `fa_output_port` (792 cells, WC setup
+  -274 ps, on a path from `cfg` to `err` before those ports were budgeted
+  early and late), `fa_flush_unit` (803 cells, -996 ps, from
+  `flush_pend_spike` to `tok_vc1`) and `fa_crossbar` (2,834 cells, -89 ps,
+  from the slot flit to `ej_push_valid`). The budgets are estimates per port
+  group and do not yet follow the cross-unit paths of the full router, whose
+  synthesis has a positive slack. The other five units have not been laid out,
+  and only the east variant of the input port, route unit and output port is
+  configured.
+- The minimum input delay of the unit layouts is an estimate of the launching
+  clock tree (120 ps), not a figure taken from a layout of the full router.
+- The flush models `flush_msgs` and `flush_pipe` ran past the 300 s limit of
+  `make model` on a heavily loaded machine. They have not been timed again on a
+  quiet one. The VC2 model covers rings of 2 and 3 with one credit per link
+  (two on the ring of 2), and treats a disable and enable of a ring as one step
+  with VC2 empty.
+- Remote writes are posted. Software must keep the outstanding-request rule of
+  "Remote access" in the specification. Breaking it can stop VC2, and no test
+  runs that case.
+- The reset-in-flight tests check that every link VC has all its credits out
+  at once at least once over the three steps after the rejoin, because a
+  single step does not fill every VC. A credit lost after its VC has filled
+  once in those steps is not caught by that check. The torus bench carries no
+  VC2 traffic in these tests.
+- The new checks of `mgmt.multi_master_*` and `mgmt.write_read_order` have not
+  been run against a planted fault.
+- MUTANT_KNOWN
+- CI_TIME

@@ -98,6 +98,9 @@ $(BUILD)/ref/selftest: dv/ref/fa_ref.c dv/ref/fa_ref.h dv/ref/fa_ref_selftest.c
 
 # Benches named in the test list are built side by side first
 BENCHES := $(sort $(filter-out ref,$(shell grep -v '^\#' dv/tests.list | cut -d' ' -f1)))
+# The slowest builds start first
+SLOW_BENCHES := torus mgmt router
+BENCHES := $(filter $(SLOW_BENCHES),$(BENCHES)) $(filter-out $(SLOW_BENCHES),$(BENCHES))
 test:
 	@mkdir -p $(BUILD)/logs
 	@rm -rf $(BUILD)/coverage/tests && mkdir -p $(BUILD)/coverage/tests

@@ -35,7 +35,9 @@ TB_route_unit := dv/tb/unit/tb_route_unit.sv
 TB_mgmt       := dv/tb/mgmt/tb_mgmt.sv
 
 # The multi-router benches verilate the router once and share it between tiles
-EXTRA_torus   := --hierarchical dv/tb/torus/fa_tb_torus.vlt
+# The torus bench compiles about 1,800 C++ files, most of them per tile, so it
+# gets more compile jobs than the other benches, whose builds are done by then
+EXTRA_torus   := --hierarchical dv/tb/torus/fa_tb_torus.vlt --build-jobs 6
 EXTRA_mgmt    := --hierarchical dv/tb/mgmt/fa_tb_mgmt.vlt
 COMMON_TB     := $(sort $(wildcard dv/tb/common/*pkg.sv)) $(filter-out %pkg.sv,$(sort $(wildcard dv/tb/common/*.sv)))
 

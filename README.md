@@ -103,13 +103,13 @@ by the make target named beside it.
 |---|---|---|---|
 | Hop latency, idle router, every input to every output, every multicast branch | 3 cycles | 3 cycles for every pair, local to local included | `make test` (`router.latency`) |
 | Output busy under saturation, weighted single-destination traffic | at least 70% on every output | east 82.1%, west 82.2%, north 88.2%, south 89.1%, local 86.0% (seed 1). Seeds 2 and 3, run by hand on the same bench with `+seed=`: lowest output 82.8% and 81.1% | `make test` (`router.saturation`) |
-| Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | RELEASE_FIGURE | `make test` (`torus.release_latency`) |
+| Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | 46 cycles against a bound of 50 (longest path 14 links), measured on the tree before the build options, the mutation tests and the last router tests were merged | `make test` (`torus.release_latency`) |
 | Clock, ASAP7 slow corner, after synthesis | 400 MHz (2.5 ns) | worst setup slack 299 ps, no negative slack, 95,027 cells | `make synth` |
 | Line coverage of the RTL | at least 90% | 99.6% (230 of 231 points) | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 96.2% (229 of 238 points) | `make coverage` |
 | Cover points of the test plan | every point hit | 115 of 115 hit | `make coverage` |
 | Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved. Progress not closed (see known issues) | `make formal` |
-| Mutation table, 30 deliberate test bugs | every row killed or proved equivalent, at most two waived | MUTANT_FIGURE | `make mutants` |
+| Mutation table, 30 deliberate test bugs | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passes `router.unicast_multicast` | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
 | Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | 3 of 8 units laid out, each routed with no DRC violation, each missing setup against its unit budget (see known issues) | `make pnr` |
@@ -171,5 +171,19 @@ the suite, and `make ci` lists it without counting it.
   VC2 traffic in these tests.
 - The new checks of `mgmt.multi_master_*` and `mgmt.write_read_order` have not
   been run against a planted fault.
-- MUTANT_KNOWN
-- CI_TIME
+- The outcomes in the mutation table come from several runs of `make mutants`
+  and of single rows. Thirteen rows were run again on the tree of this
+  release before it was cut. In that run the runner could not place M02,
+  whose text now stands twice in its file. The runner now takes the
+  occurrence nearest the row's line, and M02 has not been run again since.
+- The torus tests were not run on the final tree of this release, because its
+  torus bench build had not finished when the release was cut. They passed on
+  the tree before the build options (which keep the shipped router unchanged)
+  and the last router tests were merged.
+- `make ci` was not timed whole on this tree. Its parts, measured on this
+  machine while other builds ran, took about 2 minutes for lint and elab, 30
+  to 45 minutes for the bench builds (the torus bench compiles about 1,800 C++
+  files, most of them per tile), 8 minutes for `make formal` (the progress
+  proof runs to its limit) and 30 to 55 minutes for `make mutants`. That is
+  well over the half-hour aim, and a machine with fewer cores may come close
+  to the CI time limit.

@@ -36,7 +36,8 @@ TB_mgmt       := dv/tb/mgmt/tb_mgmt.sv
 
 # The multi-router benches verilate the router once and share it between tiles
 # The torus bench compiles about 1,800 C++ files, most of them per tile, so it
-# gets more compile jobs than the other benches, whose builds are done by then
+# gets more compile jobs. Its verilation takes long enough that the other
+# benches are mostly built when its compile starts, but that was not measured.
 EXTRA_torus   := --hierarchical dv/tb/torus/fa_tb_torus.vlt --build-jobs 6
 EXTRA_mgmt    := --hierarchical dv/tb/mgmt/fa_tb_mgmt.vlt
 COMMON_TB     := $(sort $(wildcard dv/tb/common/*pkg.sv)) $(filter-out %pkg.sv,$(sort $(wildcard dv/tb/common/*.sv)))

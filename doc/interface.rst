@@ -339,9 +339,9 @@ Spikes for this tile enter a 4-entry ejection queue. The head is presented on
 accepted). The flit is the spike as injected, with the source coordinates
 stamped at the source tile. When the flush unit releases a step, a release
 marker enters the queue behind the spikes already in it. When the marker
-reaches the head, ``release_strobe`` pulses for one cycle with
-``release_parity`` and the marker leaves without waiting for ``ej_tready``.
-``ej_tvalid`` is low while the marker is at the head. Spikes of the next step
+reaches the head, it leaves in that cycle without waiting for ``ej_tready``,
+and ``release_strobe`` pulses for one cycle in the next cycle, with
+``release_parity``. ``ej_tvalid`` is low while the marker is at the head. Spikes of the next step
 may be queued behind the marker.
 
 Routing
@@ -499,9 +499,9 @@ all disabled and its neighbours' facing ports enabled), because a step t+2
 spike could then pass through a router whose downstream neighbour has not
 released step t.
 
-The core's hold ends when the release marker reaches the head of the ejection
-queue, in the cycle of ``release_strobe``, and the core's next flit can be
-accepted from the following cycle. The injection parity follows the core (it
+The core's hold ends with ``release_strobe``, one cycle after the release
+marker has reached the head of the ejection queue, and the core's next flit
+can be accepted from the cycle after the strobe. The injection parity follows the core (it
 flips with each accepted token), not the router's current parity, because the
 core may run one step ahead of the router between its release and the
 router's retire.
@@ -577,15 +577,15 @@ Register map
    * - 0x008
      - ``REMOTE_DEST``
      - RW
-     - [7:0] x, [15:8] y
+     - [7:0] x, [15:8] y. Reset 0
    * - 0x009
      - ``REMOTE_ADDR``
      - RW
-     - [11:0] register word address at the destination
+     - [11:0] register word address at the destination. Reset 0
    * - 0x00A
      - ``REMOTE_WDATA``
      - RW
-     - Write data
+     - Write data. Reset 0
    * - 0x00B
      - ``REMOTE_CMD``
      - WO
@@ -911,8 +911,9 @@ Build options
 The router is one design with three build options, which are parameters of
 ``fa_router``. The shipped build uses the values below, and everything else in
 this document describes that build. Other values give a smaller router of the
-same design. ``make formal`` proves its properties on a build with the east,
-west and local ports, 2 slots per VC and a 4-word table.
+same design. ``make formal`` runs its proofs on a build with the east, west and
+local ports, 2 slots per VC and a 4-word table, and three of its four proofs
+close (see "Formal proofs" in the design review).
 
 .. list-table::
    :header-rows: 1
@@ -926,15 +927,17 @@ west and local ports, 2 slots per VC and a 4-word table.
      - Torus ports that exist (bit 0 east, bit 1 west, bit 2 north, bit 3
        south). The ``PORT_ENABLE`` bit of an absent port reads as 0 and
        ignores writes, so the port stays disabled and its logic is removed in
-       synthesis. Its pins remain, its inputs are ignored and its outputs stay
-       low.
+       synthesis. Its pins remain and its outputs stay low. Its inputs are
+       ignored, except that a flit on its input link is dropped and counted
+       as at any disabled port (``DEAD_CHANNEL``).
    * - ``SlotsPerVc``
      - 8
      - Slots per VC in every input (2, 4 or 8). The neighbours' ``CREDITS``
        toward this router must not exceed it.
    * - ``TableDepth``
      - 2048
-     - Words of each route table copy. At 2,048 a copy is one
-       ``fakeram7_2048x39`` macro, at any other depth a register array. A
+     - Words of the RAM behind each route table copy, of which the table
+       uses 1,024. At 2,048 a copy is one ``fakeram7_2048x39`` macro, at any
+       other depth a register array. A
        depth below 1,024 keeps only the low bits of the word index, so trees
        whose word numbers differ only above those bits share an entry.

@@ -406,7 +406,9 @@ of the formal proofs is the shipped RTL with other values.
 
 ``PortsPresent`` masks the ``PORT_ENABLE`` write in ``fa_mgmt_regs``. An absent
 port's enable is then a constant 0, its input never takes a slot, its output
-counters stay at zero, and synthesis removes that logic. ``SlotsPerVc`` sizes
+counters stay at zero, and synthesis removes that logic. Only the count of a
+flit arriving at a disabled input stays, so a valid on an absent port's pins
+is still counted (``DEAD_CHANNEL``). ``SlotsPerVc`` sizes
 the pools of ``fa_input_port``, the slot vectors of ``fa_slot_if`` and
 ``fa_route_if``, the allocator's picks and the local port's initial credit
 counts, and each unit derives its slot widths from it. The package constants

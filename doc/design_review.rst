@@ -5,9 +5,10 @@ The router plan was reviewed before design work by reviewers who had no part
 in it and worked from the requirements and the plan alone. They worked
 concrete cases through it and reported faults they could show. A second
 review of the plan added five more cases, and our own review of the
-specification while writing the flush rules found one more. Each row gives
-the failing case, its severity, what was changed, and the test or run that
-covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
+specification while writing the flush rules found one more. Rows S8 to S12
+were added during design and verification. Each row gives the failing case,
+its severity, what was changed, and the test or run that covers it. Test names
+are ``bench.test`` as listed in ``dv/tests.list``.
 
 .. list-table::
    :header-rows: 1
@@ -82,7 +83,9 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
        allocator gave 75 to 78% busy in a cycle model, a thin margin.
      - Risky margin
      - Synthesize and time the allocator early. Register requests a cycle
-       ahead if it does not fit, keeping the three-cycle hop.
+       ahead if it does not fit, keeping the three-cycle hop. The allocator
+       makes a second iteration in the same cycle and fits it in
+       ``make synth``, so requests are not registered ahead.
      - ``make synth``, ``router.saturation``
    * - R9
      - Uniform random destinations cap east and west at about 45 to 50% busy
@@ -130,7 +133,8 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
      - No progress bound
      - A round-robin pointer per output and VC, and round robin between the
        requesting VCs.
-     - ``mc_alloc.starvation_case``, ``make formal`` (``formal-progress``)
+     - ``mc_alloc.starvation_case``, ``make formal`` (``formal-progress``,
+       not closed)
    * - S6
      - With the plan's emission rule a channel may send the token of step t+1
        before its router has retired step t. A router stuck on one output can
@@ -212,12 +216,14 @@ covers it. Test names are ``bench.test`` as listed in ``dv/tests.list``.
      - The rules are added to "Reset of one router". The reference model takes
        back the rest of the route of every copy lost by them.
      - ``torus.reset_in_flight`` (4x4), ``torus.reset_in_flight_ring2`` (2x1
-       and 2x2). After the rejoin, every enabled link VC must have all its
-       credits out at once at least once in steps t+1 to t+3, so a credit lost
-       in the reset or the rejoin fails the test, and a gained one fails the
-       credit check of every send. To fill every VC, the ejection of half the
-       tiles, as on a checkerboard, is held for 600 cycles at the start of
-       steps t+1 and t+2, and that of the other half at the start of step t+3.
+       and 2x2). After the rejoin, VC0 and VC1 of every enabled link (except
+       the dead VC0 of a dateline link) must have all their credits out at
+       once at least once in steps t+1 to t+3, so a credit lost in the reset
+       or the rejoin fails the test, and a gained one fails the credit check
+       of every send. VC2 carries no traffic in these tests. To fill every VC,
+       the ejection of half the tiles, as on a checkerboard, is held for 600
+       cycles at the start of step t+1, which runs with step t+2, and that of
+       the other half at the start of step t+3.
 
 Formal proofs
 -------------

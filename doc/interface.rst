@@ -341,8 +341,8 @@ stamped at the source tile. When the flush unit releases a step, a release
 marker enters the queue behind the spikes already in it. When the marker
 reaches the head, it leaves in that cycle without waiting for ``ej_tready``,
 and ``release_strobe`` pulses for one cycle in the next cycle, with
-``release_parity``. ``ej_tvalid`` is low while the marker is at the head. Spikes of the next step
-may be queued behind the marker.
+``release_parity``. ``ej_tvalid`` is low while the marker is at the head.
+Spikes of the next step may be queued behind the marker.
 
 Routing
 -------
@@ -501,10 +501,10 @@ released step t.
 
 The core's hold ends with ``release_strobe``, one cycle after the release
 marker has reached the head of the ejection queue, and the core's next flit
-can be accepted from the cycle after the strobe. The injection parity follows the core (it
-flips with each accepted token), not the router's current parity, because the
-core may run one step ahead of the router between its release and the
-router's retire.
+can be accepted from the cycle after the strobe. The injection parity follows
+the core (it flips with each accepted token), not the router's current parity,
+because the core may run one step ahead of the router between its release and
+the router's retire.
 
 Management
 ----------
@@ -938,6 +938,6 @@ close (see "Formal proofs" in the design review).
      - 2048
      - Words of the RAM behind each route table copy, of which the table
        uses 1,024. At 2,048 a copy is one ``fakeram7_2048x39`` macro, at any
-       other depth a register array. A
-       depth below 1,024 keeps only the low bits of the word index, so trees
-       whose word numbers differ only above those bits share an entry.
+       other depth a register array. A depth below 1,024 keeps only the low
+       bits of the word index, so trees whose word numbers differ only above
+       those bits share an entry.

@@ -72,6 +72,8 @@ Unit                  Instances  Job
 The management unit contains ``fa_mgmt_regs``, ``fa_mgmt_remote``,
 ``fa_mgmt_responder`` and ``fa_mgmt_errors``. All units except the crossbar and
 the RAM wrapper have a bound assertion module (``fa_input_port_chk`` and its
+siblings), and all of these except the route table also have a bound module
+with the cover points of the test plan (``fa_input_port_cov`` and its
 siblings).
 
 The hop

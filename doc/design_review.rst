@@ -249,6 +249,9 @@ within these rules:
 * The core keeps a beat and its data until ``inj_tready``. ``ej_tready`` is
   free.
 
+The mark handoff pins (``*_mark_req`` and ``*_mark_ack``) of the router are
+not connected in the harness, so no rule above covers them.
+
 The proofs follow one symbolic slot of one symbolic input (and, for progress,
 one symbolic output), so they hold for every slot without enumerating the pool.
 Further assertions in the harness (slot, queue, age matrix and route stage

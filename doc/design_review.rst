@@ -246,11 +246,11 @@ within these rules:
   including VC 3.
 * A neighbour returns a credit only for a flit it has received, with any
   bubble bit.
+* A neighbour sends a mark request (``*_out_mark_req``) only while it has no
+  request of its own open toward us, and acknowledges (``*_in_mark_ack``) only
+  a request of ours that is still open.
 * The core keeps a beat and its data until ``inj_tready``. ``ej_tready`` is
   free.
-
-The mark handoff pins (``*_mark_req`` and ``*_mark_ack``) of the router are
-not connected in the harness, so no rule above covers them.
 
 The proofs follow one symbolic slot of one symbolic input (and, for progress,
 one symbolic output), so they hold for every slot without enumerating the pool.

@@ -26,6 +26,8 @@ module fa_formal_top
     input logic [1:0][FlitWidth-1:0] east_west_in_flit,
     input logic [1:0][   NumVcs-1:0] east_west_out_credit,
     input logic [1:0]                east_west_out_bubble,
+    input logic [1:0]                east_west_in_mark_ack,
+    input logic [1:0]                east_west_out_mark_req,
 
     // Core
     input logic                 inj_tvalid,
@@ -121,6 +123,10 @@ module fa_formal_top
   logic [ NumTorus-1:0][FlitWidth-1:0] out_flit;
   logic [ NumTorus-1:0][   NumVcs-1:0] out_credit;
   logic [ NumTorus-1:0]                out_bubble;
+  logic [ NumTorus-1:0]                in_mark_req;
+  logic [ NumTorus-1:0]                in_mark_ack;
+  logic [ NumTorus-1:0]                out_mark_req;
+  logic [ NumTorus-1:0]                out_mark_ack;
 
   logic                                inj_tready;
   logic                                ej_tvalid;
@@ -144,17 +150,21 @@ module fa_formal_top
   // Neighbours send only once bring-up is over, and the absent ports stay quiet
   for (genvar p = 0; p < NumTorus; p++) begin : g_pins
     if (p < NumX) begin : g_x
-      assign in_valid[p]   = env_live_q && east_west_in_valid[p];
-      assign in_vc[p]      = east_west_in_vc[p];
-      assign in_flit[p]    = east_west_in_flit[p];
-      assign out_credit[p] = env_live_q ? east_west_out_credit[p] : '0;
-      assign out_bubble[p] = env_live_q && east_west_out_bubble[p];
+      assign in_valid[p]     = env_live_q && east_west_in_valid[p];
+      assign in_vc[p]        = east_west_in_vc[p];
+      assign in_flit[p]      = east_west_in_flit[p];
+      assign out_credit[p]   = env_live_q ? east_west_out_credit[p] : '0;
+      assign out_bubble[p]   = env_live_q && east_west_out_bubble[p];
+      assign in_mark_ack[p]  = env_live_q && east_west_in_mark_ack[p];
+      assign out_mark_req[p] = env_live_q && east_west_out_mark_req[p];
     end else begin : g_absent
-      assign in_valid[p]   = 1'b0;
-      assign in_vc[p]      = '0;
-      assign in_flit[p]    = '0;
-      assign out_credit[p] = '0;
-      assign out_bubble[p] = 1'b0;
+      assign in_valid[p]     = 1'b0;
+      assign in_vc[p]        = '0;
+      assign in_flit[p]      = '0;
+      assign out_credit[p]   = '0;
+      assign out_bubble[p]   = 1'b0;
+      assign in_mark_ack[p]  = 1'b0;
+      assign out_mark_req[p] = 1'b0;
     end
   end
 
@@ -163,66 +173,82 @@ module fa_formal_top
       .SlotsPerVc  (SlotsPerVc),
       .TableDepth  (TableDepth)
   ) u_router (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .east_in_valid   (in_valid[PortEast]),
-      .east_in_vc      (in_vc[PortEast]),
-      .east_in_flit    (in_flit[PortEast]),
-      .east_in_credit  (in_credit[PortEast]),
-      .east_in_bubble  (in_bubble[PortEast]),
-      .east_out_valid  (out_valid[PortEast]),
-      .east_out_vc     (out_vc[PortEast]),
-      .east_out_flit   (out_flit[PortEast]),
-      .east_out_credit (out_credit[PortEast]),
-      .east_out_bubble (out_bubble[PortEast]),
-      .west_in_valid   (in_valid[PortWest]),
-      .west_in_vc      (in_vc[PortWest]),
-      .west_in_flit    (in_flit[PortWest]),
-      .west_in_credit  (in_credit[PortWest]),
-      .west_in_bubble  (in_bubble[PortWest]),
-      .west_out_valid  (out_valid[PortWest]),
-      .west_out_vc     (out_vc[PortWest]),
-      .west_out_flit   (out_flit[PortWest]),
-      .west_out_credit (out_credit[PortWest]),
-      .west_out_bubble (out_bubble[PortWest]),
-      .north_in_valid  (in_valid[PortNorth]),
-      .north_in_vc     (in_vc[PortNorth]),
-      .north_in_flit   (in_flit[PortNorth]),
-      .north_in_credit (in_credit[PortNorth]),
-      .north_in_bubble (in_bubble[PortNorth]),
-      .north_out_valid (out_valid[PortNorth]),
-      .north_out_vc    (out_vc[PortNorth]),
-      .north_out_flit  (out_flit[PortNorth]),
-      .north_out_credit(out_credit[PortNorth]),
-      .north_out_bubble(out_bubble[PortNorth]),
-      .south_in_valid  (in_valid[PortSouth]),
-      .south_in_vc     (in_vc[PortSouth]),
-      .south_in_flit   (in_flit[PortSouth]),
-      .south_in_credit (in_credit[PortSouth]),
-      .south_in_bubble (in_bubble[PortSouth]),
-      .south_out_valid (out_valid[PortSouth]),
-      .south_out_vc    (out_vc[PortSouth]),
-      .south_out_flit  (out_flit[PortSouth]),
-      .south_out_credit(out_credit[PortSouth]),
-      .south_out_bubble(out_bubble[PortSouth]),
-      .inj_tvalid      (inj_tvalid),
-      .inj_tready      (inj_tready),
-      .inj_tdata       (inj_tdata),
-      .ej_tvalid       (ej_tvalid),
-      .ej_tready       (ej_tready),
-      .ej_tdata        (ej_tdata),
-      .release_strobe  (release_strobe),
-      .release_parity  (release_parity),
-      .psel            (psel),
-      .penable         (penable),
-      .pwrite          (pwrite),
-      .paddr           (paddr),
-      .pwdata          (pwdata),
-      .pstrb           (pstrb),
-      .pprot           (3'b000),
-      .prdata          (prdata),
-      .pready          (pready),
-      .pslverr         (pslverr)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .east_in_valid     (in_valid[PortEast]),
+      .east_in_vc        (in_vc[PortEast]),
+      .east_in_flit      (in_flit[PortEast]),
+      .east_in_credit    (in_credit[PortEast]),
+      .east_in_bubble    (in_bubble[PortEast]),
+      .east_in_mark_req  (in_mark_req[PortEast]),
+      .east_in_mark_ack  (in_mark_ack[PortEast]),
+      .east_out_valid    (out_valid[PortEast]),
+      .east_out_vc       (out_vc[PortEast]),
+      .east_out_flit     (out_flit[PortEast]),
+      .east_out_credit   (out_credit[PortEast]),
+      .east_out_bubble   (out_bubble[PortEast]),
+      .east_out_mark_req (out_mark_req[PortEast]),
+      .east_out_mark_ack (out_mark_ack[PortEast]),
+      .west_in_valid     (in_valid[PortWest]),
+      .west_in_vc        (in_vc[PortWest]),
+      .west_in_flit      (in_flit[PortWest]),
+      .west_in_credit    (in_credit[PortWest]),
+      .west_in_bubble    (in_bubble[PortWest]),
+      .west_in_mark_req  (in_mark_req[PortWest]),
+      .west_in_mark_ack  (in_mark_ack[PortWest]),
+      .west_out_valid    (out_valid[PortWest]),
+      .west_out_vc       (out_vc[PortWest]),
+      .west_out_flit     (out_flit[PortWest]),
+      .west_out_credit   (out_credit[PortWest]),
+      .west_out_bubble   (out_bubble[PortWest]),
+      .west_out_mark_req (out_mark_req[PortWest]),
+      .west_out_mark_ack (out_mark_ack[PortWest]),
+      .north_in_valid    (in_valid[PortNorth]),
+      .north_in_vc       (in_vc[PortNorth]),
+      .north_in_flit     (in_flit[PortNorth]),
+      .north_in_credit   (in_credit[PortNorth]),
+      .north_in_bubble   (in_bubble[PortNorth]),
+      .north_in_mark_req (in_mark_req[PortNorth]),
+      .north_in_mark_ack (in_mark_ack[PortNorth]),
+      .north_out_valid   (out_valid[PortNorth]),
+      .north_out_vc      (out_vc[PortNorth]),
+      .north_out_flit    (out_flit[PortNorth]),
+      .north_out_credit  (out_credit[PortNorth]),
+      .north_out_bubble  (out_bubble[PortNorth]),
+      .north_out_mark_req(out_mark_req[PortNorth]),
+      .north_out_mark_ack(out_mark_ack[PortNorth]),
+      .south_in_valid    (in_valid[PortSouth]),
+      .south_in_vc       (in_vc[PortSouth]),
+      .south_in_flit     (in_flit[PortSouth]),
+      .south_in_credit   (in_credit[PortSouth]),
+      .south_in_bubble   (in_bubble[PortSouth]),
+      .south_in_mark_req (in_mark_req[PortSouth]),
+      .south_in_mark_ack (in_mark_ack[PortSouth]),
+      .south_out_valid   (out_valid[PortSouth]),
+      .south_out_vc      (out_vc[PortSouth]),
+      .south_out_flit    (out_flit[PortSouth]),
+      .south_out_credit  (out_credit[PortSouth]),
+      .south_out_bubble  (out_bubble[PortSouth]),
+      .south_out_mark_req(out_mark_req[PortSouth]),
+      .south_out_mark_ack(out_mark_ack[PortSouth]),
+      .inj_tvalid        (inj_tvalid),
+      .inj_tready        (inj_tready),
+      .inj_tdata         (inj_tdata),
+      .ej_tvalid         (ej_tvalid),
+      .ej_tready         (ej_tready),
+      .ej_tdata          (ej_tdata),
+      .release_strobe    (release_strobe),
+      .release_parity    (release_parity),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (3'b000),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr)
   );
 
   // APB stays idle, because the management unit is cut
@@ -325,6 +351,28 @@ module fa_formal_top
           down_held_q[p][v] <= down_held_q[p][v] + CreditWidth'(down_arrive[p][v]) -
               CreditWidth'(out_credit[p][v]);
         end
+      end
+    end
+  end
+
+  // Mark handoff: a neighbour has at most one request out toward us and
+  // acknowledges only a request of ours that is still open
+  logic [NumX-1:0] their_req_open_q;
+  logic [NumX-1:0] our_req_open_q;
+
+  for (genvar p = 0; p < NumX; p++) begin : g_handoff
+    always_comb begin
+      if (out_mark_req[p]) assume (!their_req_open_q[p]);
+      if (in_mark_ack[p]) assume (our_req_open_q[p]);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !cfg.port_en[p]) begin
+        their_req_open_q[p] <= 1'b0;
+        our_req_open_q[p]   <= 1'b0;
+      end else begin
+        their_req_open_q[p] <= (their_req_open_q[p] || out_mark_req[p]) && !out_mark_ack[p];
+        our_req_open_q[p]   <= (our_req_open_q[p] || in_mark_req[p]) && !in_mark_ack[p];
       end
     end
   end

@@ -21,12 +21,15 @@ while getopts b:j:r:t: option; do
 done
 shift $((OPTIND - 1))
 
-# Test run in a tree whose bench is built: passed, killed, timeout or error.
+# Test run in a tree whose bench is built, from the same random initial state
+# as in the test list: passed, killed, timeout or error.
 # A failed check, assertion or cycle watchdog is a kill, a crash is not.
 run_test() {
-  local tree=$1 test=$2 log=$3 bench name seed
+  local tree=$1 test=$2 log=$3 bench name seed init
   IFS=. read -r bench name seed <<< "$test"
-  (cd "$tree" && timeout "$limit" "build/$bench/tb" +test="$name" +seed="$seed") > "$log" 2>&1
+  init=$(( $(printf '%s' "$test" | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
+  (cd "$tree" && timeout "$limit" "build/$bench/tb" +test="$name" +seed="$seed" \
+    +verilator+rand+reset+2 +verilator+seed+"$init") > "$log" 2>&1
   case $? in
     124) echo timeout ;;
     *) if grep -q -e "^TEST FAILED" -e "Assertion failed" "$log"; then echo killed
@@ -35,26 +38,17 @@ run_test() {
   esac
 }
 
-# Copy of the tree, and a bench built in it with the Makefile's flags. Two jobs
-# make Verilator compile its files apart, so the cache keeps the unchanged ones.
-# The router is built as its own block, as in the multi-router benches, so that
-# a fault recompiles the router and not the large test code around it.
+# Copy of the tree, and a bench built in it with the Makefile's flags but
+# without coverage. Two jobs make Verilator compile its files apart, so the
+# cache keeps the unchanged ones.
 copy_tree() {
   mkdir -p "$1"
   cp -a "$root/Makefile" "$root/rtl" "$root/dv" "$root/syn" "$1/"
 }
 
-# A failed build is tried once more from an empty folder, because the
-# hierarchical build can run the block's build twice at once and break it.
 build_bench() {
-  local try
-  for try in 1 2; do
-    [[ -e "$1/build/$2/tb" ]] || {
-      rm -rf "$1/build/$2"
-      make -C "$1" --no-print-directory BUILD=build JOBS=2 \
-        EXTRA_router="--hierarchical dv/mutants/hier_router.vlt" "build/$2/tb" >> "$1/../build_$2.log" 2>&1
-    }
-  done
+  [[ -e "$1/build/$2/tb" ]] ||
+    make -C "$1" --no-print-directory BUILD=build JOBS=2 COVERAGE=0 "build/$2/tb" >> "$1/../build_$2.log" 2>&1
   [[ -e "$1/build/$2/tb" ]]
 }
 

@@ -252,7 +252,7 @@ module fa_tb_core #(
         foreach (side_step[flit])
         if (side_step[flit] == releases)
           fail(name, $sformatf("release of step %0d before 0x%016h arrived", releases, flit));
-        releases <= releases + 1;
+        releases++;
         last_release_cycle <= cycle;
       end
     end

@@ -38,18 +38,18 @@ module fa_tb_mgmt_tile (
     output logic release_parity,
 
     // Torus ports
-    input  logic        in_valid  [4],
-    input  logic [ 1:0] in_vc     [4],
-    input  logic [63:0] in_flit   [4],
-    output logic [ 2:0] in_credit [4],
-    output logic        in_bubble [4],
+    input  logic        in_valid    [4],
+    input  logic [ 1:0] in_vc       [4],
+    input  logic [63:0] in_flit     [4],
+    output logic [ 2:0] in_credit   [4],
+    output logic        in_bubble   [4],
     output logic        in_mark_req [4],
     input  logic        in_mark_ack [4],
-    output logic        out_valid [4],
-    output logic [ 1:0] out_vc    [4],
-    output logic [63:0] out_flit  [4],
-    input  logic [ 2:0] out_credit[4],
-    input  logic        out_bubble[4],
+    output logic        out_valid   [4],
+    output logic [ 1:0] out_vc      [4],
+    output logic [63:0] out_flit    [4],
+    input  logic [ 2:0] out_credit  [4],
+    input  logic        out_bubble  [4],
     input  logic        out_mark_req[4],
     output logic        out_mark_ack[4]
 );
@@ -80,68 +80,26 @@ module fa_tb_mgmt_tile (
   logic pslverr;
 
   // Unused tiles get no clock edges
-  assign tile_clk = gate_clock ? clk & active : clk;
+  assign tile_clk   = gate_clock ? clk & active : clk;
   assign tile_rst_n = rst_n & active;
 
-  fa_router router (
+  fa_tb_router_block router (
       .clk(tile_clk),
       .rst_n(tile_rst_n),
-      .east_in_valid(in_valid[East]),
-      .east_in_vc(in_vc[East]),
-      .east_in_flit(in_flit[East]),
-      .east_in_credit(in_credit[East]),
-      .east_in_bubble(in_bubble[East]),
-      .east_in_mark_req(in_mark_req[East]),
-      .east_in_mark_ack(in_mark_ack[East]),
-      .east_out_valid(out_valid[East]),
-      .east_out_vc(out_vc[East]),
-      .east_out_flit(out_flit[East]),
-      .east_out_credit(out_credit[East]),
-      .east_out_bubble(out_bubble[East]),
-      .east_out_mark_req(out_mark_req[East]),
-      .east_out_mark_ack(out_mark_ack[East]),
-      .west_in_valid(in_valid[West]),
-      .west_in_vc(in_vc[West]),
-      .west_in_flit(in_flit[West]),
-      .west_in_credit(in_credit[West]),
-      .west_in_bubble(in_bubble[West]),
-      .west_in_mark_req(in_mark_req[West]),
-      .west_in_mark_ack(in_mark_ack[West]),
-      .west_out_valid(out_valid[West]),
-      .west_out_vc(out_vc[West]),
-      .west_out_flit(out_flit[West]),
-      .west_out_credit(out_credit[West]),
-      .west_out_bubble(out_bubble[West]),
-      .west_out_mark_req(out_mark_req[West]),
-      .west_out_mark_ack(out_mark_ack[West]),
-      .north_in_valid(in_valid[North]),
-      .north_in_vc(in_vc[North]),
-      .north_in_flit(in_flit[North]),
-      .north_in_credit(in_credit[North]),
-      .north_in_bubble(in_bubble[North]),
-      .north_in_mark_req(in_mark_req[North]),
-      .north_in_mark_ack(in_mark_ack[North]),
-      .north_out_valid(out_valid[North]),
-      .north_out_vc(out_vc[North]),
-      .north_out_flit(out_flit[North]),
-      .north_out_credit(out_credit[North]),
-      .north_out_bubble(out_bubble[North]),
-      .north_out_mark_req(out_mark_req[North]),
-      .north_out_mark_ack(out_mark_ack[North]),
-      .south_in_valid(in_valid[South]),
-      .south_in_vc(in_vc[South]),
-      .south_in_flit(in_flit[South]),
-      .south_in_credit(in_credit[South]),
-      .south_in_bubble(in_bubble[South]),
-      .south_in_mark_req(in_mark_req[South]),
-      .south_in_mark_ack(in_mark_ack[South]),
-      .south_out_valid(out_valid[South]),
-      .south_out_vc(out_vc[South]),
-      .south_out_flit(out_flit[South]),
-      .south_out_credit(out_credit[South]),
-      .south_out_bubble(out_bubble[South]),
-      .south_out_mark_req(out_mark_req[South]),
-      .south_out_mark_ack(out_mark_ack[South]),
+      .in_valid(in_valid),
+      .in_vc(in_vc),
+      .in_flit(in_flit),
+      .in_credit(in_credit),
+      .in_bubble(in_bubble),
+      .in_mark_req(in_mark_req),
+      .in_mark_ack(in_mark_ack),
+      .out_valid(out_valid),
+      .out_vc(out_vc),
+      .out_flit(out_flit),
+      .out_credit(out_credit),
+      .out_bubble(out_bubble),
+      .out_mark_req(out_mark_req),
+      .out_mark_ack(out_mark_ack),
       .inj_tvalid(inj_tvalid),
       .inj_tready(inj_tready),
       .inj_tdata(inj_tdata),
@@ -228,8 +186,8 @@ module fa_tb_mgmt_tile (
         number = core_sequence;
         case (core_kind)
           CoreSpike: core.add_spike(core_step, core_flit);
-          CoreRun: core.run_steps(core_step, core_count);
-          CoreRaw: core.inject_raw(core_flit, core_step);
+          CoreRun:   core.run_steps(core_step, core_count);
+          CoreRaw:   core.inject_raw(core_flit, core_step);
           default: begin
             core.plan.delete();
             core.restart(core_step);

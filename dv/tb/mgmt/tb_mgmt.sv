@@ -10,9 +10,9 @@ module tb_mgmt;
   localparam int TableWords = MaxTrees / 4;
 
   // Clock, resets and run control
-  logic clk = 0;
-  logic rst_n = 0;
-  logic solo_rst_n = 0;
+  logic   clk = 0;
+  logic   rst_n = 0;
+  logic   solo_rst_n = 0;
   longint cycle = 0;
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -169,10 +169,10 @@ module tb_mgmt;
       if (tile_rst_n[gt]) begin
         if (tile_release[gt]) releases_seen[gt]++;
         for (int p = 0; p < NumTorus; p++)
-          if (out_valid[gt][p] && out_vc[gt][p] == 2) begin
-            vc2_sent[gt]++;
-            vc2_sent_port[gt][p]++;
-          end
+        if (out_valid[gt][p] && out_vc[gt][p] == 2) begin
+          vc2_sent[gt]++;
+          vc2_sent_port[gt][p]++;
+        end
       end
     end
 
@@ -357,7 +357,9 @@ module tb_mgmt;
       .pslverr(solo_pslverr)
   );
 
-  fa_tb_apb #(.Name("solo apb")) solo_apb (
+  fa_tb_apb #(
+      .Name("solo apb")
+  ) solo_apb (
       .clk(clk),
       .rst_n(solo_rst_n),
       .psel(solo_psel),
@@ -372,7 +374,10 @@ module tb_mgmt;
       .pslverr(solo_pslverr)
   );
 
-  fa_tb_link_peer #(.Name("peer east"), .Seed(11)) peer_east (
+  fa_tb_link_peer #(
+      .Name("peer east"),
+      .Seed(11)
+  ) peer_east (
       .clk(clk),
       .rst_n(solo_rst_n),
       .tx_valid(peer_tx_valid[East]),
@@ -391,7 +396,10 @@ module tb_mgmt;
       .rx_mark_ack(solo_out_mark_ack[East])
   );
 
-  fa_tb_link_peer #(.Name("peer west"), .Seed(12)) peer_west (
+  fa_tb_link_peer #(
+      .Name("peer west"),
+      .Seed(12)
+  ) peer_west (
       .clk(clk),
       .rst_n(solo_rst_n),
       .tx_valid(peer_tx_valid[West]),
@@ -410,7 +418,10 @@ module tb_mgmt;
       .rx_mark_ack(solo_out_mark_ack[West])
   );
 
-  fa_tb_link_peer #(.Name("peer north"), .Seed(13)) peer_north (
+  fa_tb_link_peer #(
+      .Name("peer north"),
+      .Seed(13)
+  ) peer_north (
       .clk(clk),
       .rst_n(solo_rst_n),
       .tx_valid(peer_tx_valid[North]),
@@ -429,7 +440,10 @@ module tb_mgmt;
       .rx_mark_ack(solo_out_mark_ack[North])
   );
 
-  fa_tb_link_peer #(.Name("peer south"), .Seed(14)) peer_south (
+  fa_tb_link_peer #(
+      .Name("peer south"),
+      .Seed(14)
+  ) peer_south (
       .clk(clk),
       .rst_n(solo_rst_n),
       .tx_valid(peer_tx_valid[South]),
@@ -490,8 +504,12 @@ module tb_mgmt;
     end_test(0, first_failure);
   end
 
-  `include "tb_mgmt_helpers.svh"
-  `include "tb_mgmt_tests.svh"
+  class mgmt_env;
+    `include "tb_mgmt_helpers.svh"
+    `include "tb_mgmt_tests.svh"
+  endclass
+
+  mgmt_env env = new;
 
   // Main
   initial begin
@@ -525,24 +543,24 @@ module tb_mgmt;
     $display("test %s, seed %0d", test_name, seed);
 
     case (test_name)
-      "apb_registers": test_apb_registers();
-      "remote_rw": test_remote_rw();
-      "remote_table_dateline": test_remote_table_dateline();
-      "vc2_one_credit": test_vc2_one_credit();
-      "late_response": test_late_response();
-      "refused_destination": test_refused_destination();
-      "errors": test_errors();
-      "reset_mid_traffic": test_reset_mid_traffic();
-      "rejoin": test_rejoin();
-      "first_cycle_access": test_first_cycle_access();
-      "bubble_idle_ring": test_bubble_idle_ring();
-      "long_credit_loop": test_long_credit_loop();
-      "multi_master_1credit": test_multi_master_1credit();
-      "multi_master_8credit": test_multi_master_8credit();
-      "write_read_order": test_write_read_order();
-      "mark_stale_ack": test_mark_stale_ack();
-      "mark_crossing_requests": test_mark_crossing_requests();
-      "vc2_long_links": test_vc2_long_links();
+      "apb_registers": env.test_apb_registers();
+      "remote_rw": env.test_remote_rw();
+      "remote_table_dateline": env.test_remote_table_dateline();
+      "vc2_one_credit": env.test_vc2_one_credit();
+      "late_response": env.test_late_response();
+      "refused_destination": env.test_refused_destination();
+      "errors": env.test_errors();
+      "reset_mid_traffic": env.test_reset_mid_traffic();
+      "rejoin": env.test_rejoin();
+      "first_cycle_access": env.test_first_cycle_access();
+      "bubble_idle_ring": env.test_bubble_idle_ring();
+      "long_credit_loop": env.test_long_credit_loop();
+      "multi_master_1credit": env.test_multi_master_1credit();
+      "multi_master_8credit": env.test_multi_master_8credit();
+      "write_read_order": env.test_write_read_order();
+      "mark_stale_ack": env.test_mark_stale_ack();
+      "mark_crossing_requests": env.test_mark_crossing_requests();
+      "vc2_long_links": env.test_vc2_long_links();
       default: fail("tb_mgmt", $sformatf("unknown test %s", test_name));
     endcase
 

@@ -6,28 +6,28 @@ module tb_router;
   import fa_ref_pkg::*;
 
   // Clock and reset
-  logic clk = 0;
-  logic rst_n = 0;
+  logic   clk = 0;
+  logic   rst_n = 0;
   longint cycle = 0;
 
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
   // Torus links, indexed by port
-  logic        in_valid[4];
-  logic [1:0]  in_vc[4];
-  logic [63:0] in_flit[4];
-  logic [2:0]  in_credit[4];
-  logic        in_bubble[4];
-  logic        out_valid[4];
-  logic [1:0]  out_vc[4];
-  logic [63:0] out_flit[4];
-  logic [2:0]  out_credit[4];
-  logic        out_bubble[4];
-  logic        in_mark_req[4];
-  logic        in_mark_ack[4];
-  logic        out_mark_req[4];
-  logic        out_mark_ack[4];
+  logic        in_valid       [4];
+  logic [ 1:0] in_vc          [4];
+  logic [63:0] in_flit        [4];
+  logic [ 2:0] in_credit      [4];
+  logic        in_bubble      [4];
+  logic        out_valid      [4];
+  logic [ 1:0] out_vc         [4];
+  logic [63:0] out_flit       [4];
+  logic [ 2:0] out_credit     [4];
+  logic        out_bubble     [4];
+  logic        in_mark_req    [4];
+  logic        in_mark_ack    [4];
+  logic        out_mark_req   [4];
+  logic        out_mark_ack   [4];
 
   // Local port and APB
   logic        inj_tvalid;
@@ -43,92 +43,94 @@ module tb_router;
   logic        pwrite;
   logic [13:0] paddr;
   logic [31:0] pwdata;
-  logic [3:0]  pstrb;
-  logic [2:0]  pprot;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
   logic [31:0] prdata;
   logic        pready;
   logic        pslverr;
 
   fa_router dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .east_in_valid   (in_valid[East]),
-      .east_in_vc      (in_vc[East]),
-      .east_in_flit    (in_flit[East]),
-      .east_in_credit  (in_credit[East]),
-      .east_in_bubble  (in_bubble[East]),
-      .east_in_mark_req(in_mark_req[East]),
-      .east_in_mark_ack(in_mark_ack[East]),
-      .east_out_valid  (out_valid[East]),
-      .east_out_vc     (out_vc[East]),
-      .east_out_flit   (out_flit[East]),
-      .east_out_credit (out_credit[East]),
-      .east_out_bubble (out_bubble[East]),
-      .east_out_mark_req(out_mark_req[East]),
-      .east_out_mark_ack(out_mark_ack[East]),
-      .west_in_valid   (in_valid[West]),
-      .west_in_vc      (in_vc[West]),
-      .west_in_flit    (in_flit[West]),
-      .west_in_credit  (in_credit[West]),
-      .west_in_bubble  (in_bubble[West]),
-      .west_in_mark_req(in_mark_req[West]),
-      .west_in_mark_ack(in_mark_ack[West]),
-      .west_out_valid  (out_valid[West]),
-      .west_out_vc     (out_vc[West]),
-      .west_out_flit   (out_flit[West]),
-      .west_out_credit (out_credit[West]),
-      .west_out_bubble (out_bubble[West]),
-      .west_out_mark_req(out_mark_req[West]),
-      .west_out_mark_ack(out_mark_ack[West]),
-      .north_in_valid  (in_valid[North]),
-      .north_in_vc     (in_vc[North]),
-      .north_in_flit   (in_flit[North]),
-      .north_in_credit (in_credit[North]),
-      .north_in_bubble (in_bubble[North]),
-      .north_in_mark_req(in_mark_req[North]),
-      .north_in_mark_ack(in_mark_ack[North]),
-      .north_out_valid (out_valid[North]),
-      .north_out_vc    (out_vc[North]),
-      .north_out_flit  (out_flit[North]),
-      .north_out_credit(out_credit[North]),
-      .north_out_bubble(out_bubble[North]),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .east_in_valid     (in_valid[East]),
+      .east_in_vc        (in_vc[East]),
+      .east_in_flit      (in_flit[East]),
+      .east_in_credit    (in_credit[East]),
+      .east_in_bubble    (in_bubble[East]),
+      .east_in_mark_req  (in_mark_req[East]),
+      .east_in_mark_ack  (in_mark_ack[East]),
+      .east_out_valid    (out_valid[East]),
+      .east_out_vc       (out_vc[East]),
+      .east_out_flit     (out_flit[East]),
+      .east_out_credit   (out_credit[East]),
+      .east_out_bubble   (out_bubble[East]),
+      .east_out_mark_req (out_mark_req[East]),
+      .east_out_mark_ack (out_mark_ack[East]),
+      .west_in_valid     (in_valid[West]),
+      .west_in_vc        (in_vc[West]),
+      .west_in_flit      (in_flit[West]),
+      .west_in_credit    (in_credit[West]),
+      .west_in_bubble    (in_bubble[West]),
+      .west_in_mark_req  (in_mark_req[West]),
+      .west_in_mark_ack  (in_mark_ack[West]),
+      .west_out_valid    (out_valid[West]),
+      .west_out_vc       (out_vc[West]),
+      .west_out_flit     (out_flit[West]),
+      .west_out_credit   (out_credit[West]),
+      .west_out_bubble   (out_bubble[West]),
+      .west_out_mark_req (out_mark_req[West]),
+      .west_out_mark_ack (out_mark_ack[West]),
+      .north_in_valid    (in_valid[North]),
+      .north_in_vc       (in_vc[North]),
+      .north_in_flit     (in_flit[North]),
+      .north_in_credit   (in_credit[North]),
+      .north_in_bubble   (in_bubble[North]),
+      .north_in_mark_req (in_mark_req[North]),
+      .north_in_mark_ack (in_mark_ack[North]),
+      .north_out_valid   (out_valid[North]),
+      .north_out_vc      (out_vc[North]),
+      .north_out_flit    (out_flit[North]),
+      .north_out_credit  (out_credit[North]),
+      .north_out_bubble  (out_bubble[North]),
       .north_out_mark_req(out_mark_req[North]),
       .north_out_mark_ack(out_mark_ack[North]),
-      .south_in_valid  (in_valid[South]),
-      .south_in_vc     (in_vc[South]),
-      .south_in_flit   (in_flit[South]),
-      .south_in_credit (in_credit[South]),
-      .south_in_bubble (in_bubble[South]),
-      .south_in_mark_req(in_mark_req[South]),
-      .south_in_mark_ack(in_mark_ack[South]),
-      .south_out_valid (out_valid[South]),
-      .south_out_vc    (out_vc[South]),
-      .south_out_flit  (out_flit[South]),
-      .south_out_credit(out_credit[South]),
-      .south_out_bubble(out_bubble[South]),
+      .south_in_valid    (in_valid[South]),
+      .south_in_vc       (in_vc[South]),
+      .south_in_flit     (in_flit[South]),
+      .south_in_credit   (in_credit[South]),
+      .south_in_bubble   (in_bubble[South]),
+      .south_in_mark_req (in_mark_req[South]),
+      .south_in_mark_ack (in_mark_ack[South]),
+      .south_out_valid   (out_valid[South]),
+      .south_out_vc      (out_vc[South]),
+      .south_out_flit    (out_flit[South]),
+      .south_out_credit  (out_credit[South]),
+      .south_out_bubble  (out_bubble[South]),
       .south_out_mark_req(out_mark_req[South]),
       .south_out_mark_ack(out_mark_ack[South]),
-      .inj_tvalid      (inj_tvalid),
-      .inj_tready      (inj_tready),
-      .inj_tdata       (inj_tdata),
-      .ej_tvalid       (ej_tvalid),
-      .ej_tready       (ej_tready),
-      .ej_tdata        (ej_tdata),
-      .release_strobe  (release_strobe),
-      .release_parity  (release_parity),
-      .psel            (psel),
-      .penable         (penable),
-      .pwrite          (pwrite),
-      .paddr           (paddr),
-      .pwdata          (pwdata),
-      .pstrb           (pstrb),
-      .pprot           (pprot),
-      .prdata          (prdata),
-      .pready          (pready),
-      .pslverr         (pslverr)
+      .inj_tvalid        (inj_tvalid),
+      .inj_tready        (inj_tready),
+      .inj_tdata         (inj_tdata),
+      .ej_tvalid         (ej_tvalid),
+      .ej_tready         (ej_tready),
+      .ej_tdata          (ej_tdata),
+      .release_strobe    (release_strobe),
+      .release_parity    (release_parity),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr)
   );
 
-  fa_tb_apb #(.Name("apb")) apb (
+  fa_tb_apb #(
+      .Name("apb")
+  ) apb (
       .clk    (clk),
       .rst_n  (rst_n),
       .psel   (psel),
@@ -165,26 +167,27 @@ module tb_router;
         .Name(port_name(p)),
         .Seed(101 + p)
     ) peer (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .tx_valid (in_valid[p]),
-        .tx_vc    (in_vc[p]),
-        .tx_flit  (in_flit[p]),
-        .tx_credit(in_credit[p]),
-        .tx_bubble(in_bubble[p]),
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .tx_valid   (in_valid[p]),
+        .tx_vc      (in_vc[p]),
+        .tx_flit    (in_flit[p]),
+        .tx_credit  (in_credit[p]),
+        .tx_bubble  (in_bubble[p]),
         .tx_mark_req(in_mark_req[p]),
         .tx_mark_ack(in_mark_ack[p]),
-        .rx_valid (out_valid[p]),
-        .rx_vc    (out_vc[p]),
-        .rx_flit  (out_flit[p]),
-        .rx_credit(out_credit[p]),
-        .rx_bubble(out_bubble[p]),
+        .rx_valid   (out_valid[p]),
+        .rx_vc      (out_vc[p]),
+        .rx_flit    (out_flit[p]),
+        .rx_credit  (out_credit[p]),
+        .rx_bubble  (out_bubble[p]),
         .rx_mark_req(out_mark_req[p]),
         .rx_mark_ack(out_mark_ack[p])
     );
 
     always @(posedge clk)
-      while (peer.arrivals.size() != 0) handle_arrival(p, peer.arrivals.pop_front());
+      while (peer.arrivals.size() != 0)
+        handle_arrival(p, peer.arrivals.pop_front());
   end
 
   // Peers by variable index
@@ -273,8 +276,11 @@ module tb_router;
   function automatic bit live_vc(int port, int vc, bit input_side);
     if (!port_enable[port]) return 0;
     if (vc == 0)
-      return input_side ? !dateline_in(port, pos_x, pos_y, width, height)
-                        : !dateline_out(port, pos_x, pos_y, width, height);
+      return input_side ? !dateline_in(
+          port, pos_x, pos_y, width, height
+      ) : !dateline_out(
+          port, pos_x, pos_y, width, height
+      );
     return 1;
   endfunction
 
@@ -292,10 +298,14 @@ module tb_router;
   endtask
 
   function automatic void show_state();
-    string line = $sformatf("state: step base %0d, %0d releases, %0d spikes injected, tokens seen",
-                            token_base, core.releases, core.injected);
+    string line = $sformatf(
+        "state: step base %0d, %0d releases, %0d spikes injected, tokens seen",
+        token_base,
+        core.releases,
+        core.injected
+    );
     for (int p = 0; p < 4; p++)
-      line = {line, $sformatf(" %s %0d/%0d", port_name(p), tokens_seen[p][0], tokens_seen[p][1])};
+    line = {line, $sformatf(" %s %0d/%0d", port_name(p), tokens_seen[p][0], tokens_seen[p][1])};
     $display("%s", line);
     for (int p = 0; p < 4; p++) begin
       int queued;
@@ -324,11 +334,11 @@ module tb_router;
 
   task automatic write_table();
     int words[int];
-    foreach (table_shadow[tree]) words[tree / 4] = 1;
+    foreach (table_shadow[tree]) words[tree/4] = 1;
     foreach (words[word]) begin
       logic [31:0] data = '0;
       for (int k = 0; k < 4; k++)
-        if (table_shadow.exists(word * 4 + k)) data[8*k+:8] = 8'(table_shadow[word*4+k]);
+      if (table_shadow.exists(word * 4 + k)) data[8*k+:8] = 8'(table_shadow[word*4+k]);
       apb.write_word(RegTable + word, data);
     end
   endtask
@@ -336,13 +346,13 @@ module tb_router;
   function automatic void load_model();
     fa_ref_reset(width, height);
     for (int tile_x = 0; tile_x < width; tile_x++)
-      for (int tile_y = 0; tile_y < height; tile_y++) begin
-        int ring_mask = (width > 1 ? 'h3 : 0) | (height > 1 ? 'hC : 0);
-        bit here = tile_x == pos_x && tile_y == pos_y;
-        fa_ref_set_port_enable(tile_x, tile_y, here ? port_enable : ring_mask);
-        foreach (table_shadow[tree])
-          fa_ref_set_entry(tile_x, tile_y, tree, here ? table_shadow[tree] : 0);
-      end
+    for (int tile_y = 0; tile_y < height; tile_y++) begin
+      int ring_mask = (width > 1 ? 'h3 : 0) | (height > 1 ? 'hC : 0);
+      bit here = tile_x == pos_x && tile_y == pos_y;
+      fa_ref_set_port_enable(tile_x, tile_y, here ? port_enable : ring_mask);
+      foreach (table_shadow[tree])
+      fa_ref_set_entry(tile_x, tile_y, tree, here ? table_shadow[tree] : 0);
+    end
   endfunction
 
   // Bring the tile up at a position with the given port enables
@@ -376,9 +386,15 @@ module tb_router;
     apb.write_word(RegPortEnable, enables);
     for (int p = 0; p < 4; p++)
       if (enables[p])
-        `ON_PEER(p, start(peer_credits[p], router_credits[p],
-                          dateline_in(p, pos_x, pos_y, width, height),
-                          dateline_out(p, pos_x, pos_y, width, height)))
+        `ON_PEER(p, start(
+                 peer_credits[p],
+                 router_credits[p],
+                 dateline_in(
+                     p, pos_x, pos_y, width, height
+                 ),
+                 dateline_out(
+                     p, pos_x, pos_y, width, height)
+                 ))
     for (int p = 0; p < 4; p++) `SET_PEER(p, rx_token_base, token_base)
     apb.write_word(RegCtrl, 1);
   endtask
@@ -410,15 +426,34 @@ module tb_router;
     hop = fa_ref_hop(pos_x, pos_y, in_port, in_vc, tree, vc1_mask);
     if (in_port == Local)
       for (int n = 0; n < NumErrClasses; n++)
-        fa_ref_add_errors(pos_x, pos_y, n, int'(counted[n] - fa_ref_errors(pos_x, pos_y, n)));
+      fa_ref_add_errors(pos_x, pos_y, n, int'(counted[n] - fa_ref_errors(pos_x, pos_y, n)));
 
-    own = spike_branches(in_port, in_vc, table_shadow[tree], port_enable, dateline_outputs, own_vc1,
-                         turns, disabled, no_branch);
+    own = spike_branches(
+        in_port,
+        in_vc,
+        table_shadow[tree],
+        port_enable,
+        dateline_outputs,
+        own_vc1,
+        turns,
+        disabled,
+        no_branch
+    );
     if (in_port != Local && !live_vc(in_port, in_vc, 1)) own = 0;
     if (own != hop || ((own_vc1 ^ vc1_mask) & hop & 'hF) != 0)
       fail("model", $sformatf(
            "hop of tree %0d (mask 0x%02h) from %s VC%0d: model 0x%02h vc1 0x%x, spec 0x%02h vc1 0x%x",
-           tree, table_shadow[tree], port_name(in_port), in_vc, hop, vc1_mask, own, own_vc1));
+           tree,
+           table_shadow[tree],
+           port_name(
+               in_port
+           ),
+           in_vc,
+           hop,
+           vc1_mask,
+           own,
+           own_vc1
+           ));
     return hop;
   endfunction
 
@@ -439,7 +474,7 @@ module tb_router;
   function automatic flit_t peer_spike(int port, int vc, int step, int tree);
     peer_plan_t entry;
     entry.port = port;
-    entry.vc = vc;
+    entry.vc   = vc;
     entry.step = step;
     entry.flit = make_spike(step, tree, pos_x + 16, pos_y + 16, next_id++);
     peer_plan.push_back(entry);
@@ -461,7 +496,7 @@ module tb_router;
 
   function automatic void peer_tokens(int port, int step);
     for (int vc = 0; vc < 2; vc++)
-      if (live_vc(port, vc, 1)) `ON_PEER(port, send(vc, make_token(step)))
+    if (live_vc(port, vc, 1)) `ON_PEER(port, send(vc, make_token(step)))
   endfunction
 
   // Queue one step of every enabled peer: spikes in random order, then tokens
@@ -469,7 +504,8 @@ module tb_router;
     for (int p = 0; p < 4; p++) begin
       peer_plan_t mine[$];
       if (!port_enable[p]) continue;
-      foreach (peer_plan[i]) if (peer_plan[i].port == p && peer_plan[i].step == step) mine.push_back(peer_plan[i]);
+      foreach (peer_plan[i])
+      if (peer_plan[i].port == p && peer_plan[i].step == step) mine.push_back(peer_plan[i]);
       mine.shuffle();
       foreach (mine[i]) peer_send_now(p, mine[i].vc, step, mine[i].flit);
       peer_tokens(p, step);
@@ -479,8 +515,8 @@ module tb_router;
   function automatic bit step_done(int step);
     if (core.releases <= step) return 0;
     for (int p = 0; p < 4; p++)
-      for (int vc = 0; vc < 2; vc++)
-        if (live_vc(p, vc, 0) && token_base + tokens_seen[p][vc] <= step) return 0;
+    for (int vc = 0; vc < 2; vc++)
+    if (live_vc(p, vc, 0) && token_base + tokens_seen[p][vc] <= step) return 0;
     return 1;
   endfunction
 
@@ -513,10 +549,10 @@ module tb_router;
   function automatic void token_arrived(int port, int vc);
     int step = token_base + tokens_seen[port][vc];
     foreach (expected[id])
-      if (expected[id].torus_mask[port] && expected[id].vc1_mask[port] == vc[0] &&
+    if (expected[id].torus_mask[port] && expected[id].vc1_mask[port] == vc[0] &&
           expected[id].step <= step)
-        fail(port_name(port), $sformatf("token of step %0d on VC%0d ahead of spike id %0d", step,
-                                        vc, id));
+      fail(port_name(port), $sformatf(
+           "token of step %0d on VC%0d ahead of spike id %0d", step, vc, id));
     tokens_seen[port][vc]++;
   endfunction
 
@@ -529,17 +565,17 @@ module tb_router;
       return;
     end
     if (!expected.exists(id) || !expected[id].torus_mask[port]) begin
-      fail(port_name(port), $sformatf("unexpected spike 0x%016h (id %0d) on VC%0d", arrival.flit,
-                                      id, arrival.vc));
+      fail(port_name(port), $sformatf(
+           "unexpected spike 0x%016h (id %0d) on VC%0d", arrival.flit, id, arrival.vc));
       return;
     end
     entry = expected[id];
     if (arrival.vc != int'(entry.vc1_mask[port]))
-      fail(port_name(port), $sformatf("spike id %0d on VC%0d, expected VC%0d", id, arrival.vc,
-                                      entry.vc1_mask[port]));
+      fail(port_name(port), $sformatf(
+           "spike id %0d on VC%0d, expected VC%0d", id, arrival.vc, entry.vc1_mask[port]));
     if (arrival.flit != entry.flit)
-      fail(port_name(port), $sformatf("spike id %0d is 0x%016h, expected 0x%016h", id,
-                                      arrival.flit, entry.flit));
+      fail(port_name(port), $sformatf(
+           "spike id %0d is 0x%016h, expected 0x%016h", id, arrival.flit, entry.flit));
     if (token_base + tokens_seen[port][arrival.vc] > entry.step)
       fail(port_name(port), $sformatf("spike id %0d of step %0d after its token", id, entry.step));
     if (log_latency && in_cycle_of.exists(id))
@@ -555,8 +591,8 @@ module tb_router;
   always @(posedge clk) begin
     if (log_latency) begin
       for (int p = 0; p < 4; p++)
-        if (in_valid[p] && ftype(in_flit[p]) == TypeSpike && !in_cycle_of.exists(fid(in_flit[p])))
-          in_cycle_of[fid(in_flit[p])] = cycle;
+      if (in_valid[p] && ftype(in_flit[p]) == TypeSpike && !in_cycle_of.exists(fid(in_flit[p])))
+        in_cycle_of[fid(in_flit[p])] = cycle;
       if (inj_tvalid && inj_tready && ftype(inj_tdata) == TypeSpike)
         in_cycle_of[fid(inj_tdata)] = cycle;
       if (ej_tvalid && !ej_was_valid && in_cycle_of.exists(fid(ej_tdata)))
@@ -628,8 +664,8 @@ module tb_router;
     end
     apb.read_word(RegErrStatus, status);
     if (status[NumErrClasses-1:0] != expected_status[NumErrClasses-1:0])
-      fail("errors", $sformatf("ERR_STATUS is 0x%04h, expected 0x%04h", status[12:0],
-                               expected_status[12:0]));
+      fail("errors", $sformatf(
+           "ERR_STATUS is 0x%04h, expected 0x%04h", status[12:0], expected_status[12:0]));
   endtask
 
   task automatic final_checks();
@@ -639,8 +675,14 @@ module tb_router;
     for (int p = 0; p < 4; p++) `ON_PEER(p, check_quiet())
     foreach (expected[id]) begin
       if (shown++ < 5)
-        fail("scoreboard", $sformatf("spike id %0d from %s never left on outputs 0x%x", id,
-                                     port_name(expected[id].in_port), expected[id].torus_mask));
+        fail("scoreboard", $sformatf(
+             "spike id %0d from %s never left on outputs 0x%x",
+             id,
+             port_name(
+                 expected[id].in_port
+             ),
+             expected[id].torus_mask
+             ));
     end
     foreach (core.side_step[flit])
       fail("scoreboard", $sformatf("spike 0x%016h never reached the core", flit));
@@ -649,8 +691,46 @@ module tb_router;
     check_errors();
   endtask
 
-  // Test selection
-  `include "tb_router_tests.svh"
+  // VC2 flits and credit bubbles seen at the torus ports
+  flit_t vc2_out[4][$];
+  bit vc2_credit_bubble[4][$];
+  int bubbles_without_credit = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < 4; p++) begin
+        if (out_valid[p] && out_vc[p] == 2) vc2_out[p].push_back(out_flit[p]);
+        if (in_credit[p][2]) vc2_credit_bubble[p].push_back(in_bubble[p]);
+        else if (in_bubble[p]) bubbles_without_credit++;
+      end
+    end
+  end
+
+  // Reset while the management unit holds a remote write and the west output is
+  // sending, then every output stays idle and no credit comes back
+  logic reset_was_high = 1;
+  bit   west_busy_at_reset = 0;
+  bit   reset_edge_seen = 0;
+  always @(posedge clk) begin
+    reset_was_high <= rst_n;
+    if (reset_was_high && !rst_n) begin
+      reset_edge_seen = 1;
+      west_busy_at_reset = out_valid[West];
+    end
+  end
+
+  // VC2 flits leaving west, in their order
+  flit_t west_vc2[$];
+  always @(posedge clk)
+    if (out_valid[West] && out_vc[West] == 2)
+      west_vc2.push_back(out_flit[West]);
+
+  // Tests, in a class so that each compiles as its own function
+  class router_env;
+    `include "tb_router_tests.svh"
+  endclass
+
+  router_env env = new;
 
   initial begin
     int seed;
@@ -664,7 +744,7 @@ module tb_router;
     rst_n <= 0;
     repeat (5) @(posedge clk);
     rst_n <= 1;
-    run_test(test_name);
+    env.run_test(test_name);
     end_test(1);
   end
 

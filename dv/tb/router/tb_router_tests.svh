@@ -870,21 +870,6 @@ task automatic test_table_write_traffic();
     fail("table", $sformatf("word of trees 200 to 203 reads 0x%08h after the writes", word));
 endtask
 
-// VC2 flits and credit bubbles seen at the torus ports
-flit_t vc2_out[4][$];
-bit vc2_credit_bubble[4][$];
-int bubbles_without_credit = 0;
-
-always @(posedge clk) begin
-  if (rst_n) begin
-    for (int p = 0; p < 4; p++) begin
-      if (out_valid[p] && out_vc[p] == 2) vc2_out[p].push_back(out_flit[p]);
-      if (in_credit[p][2]) vc2_credit_bubble[p].push_back(in_bubble[p]);
-      else if (in_bubble[p]) bubbles_without_credit++;
-    end
-  end
-end
-
 function automatic void clear_vc2_log();
   for (int p = 0; p < 4; p++) begin
     vc2_out[p].delete();
@@ -1055,19 +1040,6 @@ function automatic void vc2_log_check(int port, logic [7:0] expected_bits, int c
                           port_name(port), seen, want));
   vc2_credit_bubble[port].delete();
 endfunction
-
-// Reset while the management unit holds a remote write and the west output is
-// sending, then every output stays idle and no credit comes back
-logic reset_was_high = 1;
-bit west_busy_at_reset = 0;
-bit reset_edge_seen = 0;
-always @(posedge clk) begin
-  reset_was_high <= rst_n;
-  if (reset_was_high && !rst_n) begin
-    reset_edge_seen = 1;
-    west_busy_at_reset = out_valid[West];
-  end
-end
 
 task automatic test_reset_held_flits();
   logic [31:0] status;
@@ -1254,10 +1226,6 @@ task automatic test_remote_access();
   apb.write_word(RegRemoteTimeout, 32'h10000);
   final_checks();
 endtask
-
-// VC2 flits leaving west, in their order
-flit_t west_vc2[$];
-always @(posedge clk) if (out_valid[West] && out_vc[West] == 2) west_vc2.push_back(out_flit[West]);
 
 // VC2 keeps its arrival order inside an input when its slots free out of order.
 // West credits are held, so west-bound writes wait in the east input. A local

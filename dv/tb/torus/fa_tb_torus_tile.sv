@@ -89,65 +89,23 @@ module fa_tb_torus_tile (
     end
   end
 
-  fa_router router (
+  fa_tb_router_block router (
       .clk(tile_clk),
       .rst_n(tile_rst_n),
-      .east_in_valid(in_valid[0]),
-      .east_in_vc(in_vc[0]),
-      .east_in_flit(in_flit[0]),
-      .east_in_credit(in_credit[0]),
-      .east_in_bubble(in_bubble[0]),
-      .east_in_mark_req(in_mark_req[0]),
-      .east_in_mark_ack(in_mark_ack[0]),
-      .east_out_valid(out_valid[0]),
-      .east_out_vc(out_vc[0]),
-      .east_out_flit(out_flit[0]),
-      .east_out_credit(out_credit[0]),
-      .east_out_bubble(out_bubble[0]),
-      .east_out_mark_req(out_mark_req[0]),
-      .east_out_mark_ack(out_mark_ack[0]),
-      .west_in_valid(in_valid[1]),
-      .west_in_vc(in_vc[1]),
-      .west_in_flit(in_flit[1]),
-      .west_in_credit(in_credit[1]),
-      .west_in_bubble(in_bubble[1]),
-      .west_in_mark_req(in_mark_req[1]),
-      .west_in_mark_ack(in_mark_ack[1]),
-      .west_out_valid(out_valid[1]),
-      .west_out_vc(out_vc[1]),
-      .west_out_flit(out_flit[1]),
-      .west_out_credit(out_credit[1]),
-      .west_out_bubble(out_bubble[1]),
-      .west_out_mark_req(out_mark_req[1]),
-      .west_out_mark_ack(out_mark_ack[1]),
-      .north_in_valid(in_valid[2]),
-      .north_in_vc(in_vc[2]),
-      .north_in_flit(in_flit[2]),
-      .north_in_credit(in_credit[2]),
-      .north_in_bubble(in_bubble[2]),
-      .north_in_mark_req(in_mark_req[2]),
-      .north_in_mark_ack(in_mark_ack[2]),
-      .north_out_valid(out_valid[2]),
-      .north_out_vc(out_vc[2]),
-      .north_out_flit(out_flit[2]),
-      .north_out_credit(out_credit[2]),
-      .north_out_bubble(out_bubble[2]),
-      .north_out_mark_req(out_mark_req[2]),
-      .north_out_mark_ack(out_mark_ack[2]),
-      .south_in_valid(in_valid[3]),
-      .south_in_vc(in_vc[3]),
-      .south_in_flit(in_flit[3]),
-      .south_in_credit(in_credit[3]),
-      .south_in_bubble(in_bubble[3]),
-      .south_in_mark_req(in_mark_req[3]),
-      .south_in_mark_ack(in_mark_ack[3]),
-      .south_out_valid(out_valid[3]),
-      .south_out_vc(out_vc[3]),
-      .south_out_flit(out_flit[3]),
-      .south_out_credit(out_credit[3]),
-      .south_out_bubble(out_bubble[3]),
-      .south_out_mark_req(out_mark_req[3]),
-      .south_out_mark_ack(out_mark_ack[3]),
+      .in_valid(in_valid),
+      .in_vc(in_vc),
+      .in_flit(in_flit),
+      .in_credit(in_credit),
+      .in_bubble(in_bubble),
+      .in_mark_req(in_mark_req),
+      .in_mark_ack(in_mark_ack),
+      .out_valid(out_valid),
+      .out_vc(out_vc),
+      .out_flit(out_flit),
+      .out_credit(out_credit),
+      .out_bubble(out_bubble),
+      .out_mark_req(out_mark_req),
+      .out_mark_ack(out_mark_ack),
       .inj_tvalid(inj_tvalid),
       .inj_tready(inj_tready),
       .inj_tdata(inj_tdata),
@@ -243,14 +201,14 @@ module fa_tb_torus_tile (
     forever begin
       @(posedge clk);
       while (tb_torus.core_commands[index].size() != 0) begin
-        kind = int'(tb_torus.core_commands[index][0].kind);
-        step = tb_torus.core_commands[index][0].step;
+        kind  = int'(tb_torus.core_commands[index][0].kind);
+        step  = tb_torus.core_commands[index][0].step;
         count = tb_torus.core_commands[index][0].count;
-        flit = tb_torus.core_commands[index][0].flit;
+        flit  = tb_torus.core_commands[index][0].flit;
         case (kind)
           CoreSpike: core.add_spike(step, flit);
-          CoreRun: core.run_steps(step, count);
-          CoreRaw: core.inject_raw(flit, step);
+          CoreRun:   core.run_steps(step, count);
+          CoreRaw:   core.inject_raw(flit, step);
           default: begin
             core.plan.delete();
             core.restart(step);

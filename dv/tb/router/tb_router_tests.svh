@@ -1045,8 +1045,11 @@ task automatic test_reset_held_flits();
   logic [31:0] status;
   int backlog;
   int idle_errors = 0;
+  flit_t flit;
   reset_plan();
   set_entry(120, 1 << West);
+  set_entry(121, 1 << South);
+  set_entry(122, 1 << North);
   configure(4, 4, 1, 1, 'hF);
 
   // Remote writes toward (2,1) fill the east credits and the local VC2 pool, and
@@ -1067,6 +1070,16 @@ task automatic test_reset_held_flits();
   // A stream of spikes from east to west keeps the west output busy
   for (int n = 0; n < 300; n++) void'(send_spike(East, 0, step_now, 120));
   while (peer_received(West, 0) < 40) @(posedge clk);
+
+  // Spikes toward the south and north outputs, whose VC0 credits are held, so
+  // that every input holds flits when the reset comes
+  hold_credit(South, 0, 1);
+  hold_credit(North, 0, 1);
+  for (int n = 0; n < router_credits[South] + 2; n++) void'(send_spike(North, 0, step_now, 121));
+  for (int n = 0; n < 6; n++) void'(send_spike(West, 0, step_now, 121));
+  for (int n = 0; n < router_credits[North] + 2; n++) void'(send_spike(South, 0, step_now, 122));
+  for (int n = 0; n < 6; n++) inject_spike_now(step_now, 121, flit);
+  repeat (60) @(posedge clk);
   reset_edge_seen = 0;
   rst_n <= 0;
   repeat (8) @(posedge clk);
@@ -1074,7 +1087,7 @@ task automatic test_reset_held_flits();
     fail("reset", "the west output was not sending in the first cycle of reset");
   for (int p = 0; p < 4; p++) begin
     `ON_PEER(p, stop())
-    hold_credit(p, 2, 0);
+    for (int vc = 0; vc < 3; vc++) hold_credit(p, vc, 0);
   end
   expected.delete();
   peer_plan.delete();

@@ -24,6 +24,7 @@ VFLAGS     := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-st
 # --hierarchical build with coverage crashes in Verilator 5.052 when it writes
 # its coverage data at the end of a run.
 COVERAGE   ?= 1
+VEXTRA     ?=
 COV_BENCHES := router mc_alloc route_unit
 COV_FLAGS  := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
@@ -34,12 +35,12 @@ TB_mc_alloc   := dv/tb/unit/tb_mc_alloc.sv
 TB_route_unit := dv/tb/unit/tb_route_unit.sv
 TB_mgmt       := dv/tb/mgmt/tb_mgmt.sv
 
-# The multi-router benches verilate the router once and share it between tiles
-# The torus bench compiles about 1,800 C++ files, most of them per tile, so it
-# gets more compile jobs. Its verilation takes long enough that the other
-# benches are mostly built when its compile starts, but that was not measured.
-EXTRA_torus   := --hierarchical dv/tb/torus/fa_tb_torus.vlt --build-jobs 6
+# The multi-router benches verilate the router once and share it between
+# tiles. The single-router bench with coverage is the longest compile, so its
+# files are compiled one by one on more jobs.
+EXTRA_torus   := --hierarchical dv/tb/torus/fa_tb_torus.vlt
 EXTRA_mgmt    := --hierarchical dv/tb/mgmt/fa_tb_mgmt.vlt
+EXTRA_router  := --build-jobs 6 --output-groups 0
 COMMON_TB     := $(sort $(wildcard dv/tb/common/*pkg.sv)) $(filter-out %pkg.sv,$(sort $(wildcard dv/tb/common/*.sv)))
 
 .PHONY: all ci lint elab test coverage formal model synth clean results-reset summary benches
@@ -82,7 +83,7 @@ elab:
 define BENCH_RULE
 $(BUILD)/$(1)/tb: $$(TB_$(1)) $$(COMMON_TB) $$(MODELS) $$(REF_SV) $$(REF_C) $$(shell sed -n 's/^\(rtl\/.*\)/\1/p' $(RTL_F) $(CHK_F)) $$(wildcard dv/tb/$(2)/*.sv) $$(wildcard dv/tb/$(2)/*.svh)
 	@mkdir -p $(BUILD)/$(1)
-	@$(VERILATOR) $(VFLAGS) $(if $(filter $(1),$(COV_BENCHES)),$(COV_FLAGS)) -Idv/tb/$(2) -Idv/tb/common -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
+	@$(VERILATOR) $(VFLAGS) $(VEXTRA) $(if $(filter $(1),$(COV_BENCHES)),$(COV_FLAGS)) -Idv/tb/$(2) -Idv/tb/common -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
 	  $$(filter-out $$(TB_$(1)),$$(wildcard dv/tb/$(2)/*.sv)) $$(TB_$(1)) $(abspath $(REF_C)) \
 	  $$(EXTRA_$(1)) --top-module tb_$(1) --Mdir $(BUILD)/$(1)/obj -o ../tb > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }

@@ -39,8 +39,8 @@ run_test() {
 }
 
 # Copy of the tree, and a bench built in it with the Makefile's flags but
-# without coverage. Two jobs make Verilator compile its files apart, so the
-# cache keeps the unchanged ones.
+# without coverage. Verilator is told not to merge its files for the compiler,
+# so that the cache keeps every file that the fault leaves unchanged.
 copy_tree() {
   mkdir -p "$1"
   cp -a "$root/Makefile" "$root/rtl" "$root/dv" "$root/syn" "$1/"
@@ -48,7 +48,8 @@ copy_tree() {
 
 build_bench() {
   [[ -e "$1/build/$2/tb" ]] ||
-    make -C "$1" --no-print-directory BUILD=build JOBS=2 COVERAGE=0 "build/$2/tb" >> "$1/../build_$2.log" 2>&1
+    make -C "$1" --no-print-directory BUILD=build JOBS=2 COVERAGE=0 \
+      EXTRA_router= VEXTRA="--output-groups 0" "build/$2/tb" >> "$1/../build_$2.log" 2>&1
   [[ -e "$1/build/$2/tb" ]]
 }
 

@@ -1,4 +1,4 @@
-// Router of one bench tile, with its torus ports as arrays indexed by port
+// Router with its torus ports as arrays indexed by port, for the testbenches
 
 module fa_tb_router_block
   import fa_pkg::*;

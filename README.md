@@ -171,15 +171,8 @@ the suite, and `make ci` lists it without counting it.
   VC2 traffic in these tests.
 - The new checks of `mgmt.multi_master_*` and `mgmt.write_read_order` have not
   been run against a planted fault.
-- The outcomes in the mutation table come from several runs of `make mutants`
-  and of single rows. Thirteen rows were run again on the tree of this
-  release before it was cut. In that run the runner could not place M02,
-  whose text now stands twice in its file. The runner now takes the
-  occurrence nearest the row's line, and M02 has not been run again since.
-- `make ci` was not timed whole on this tree. Its parts, measured on this
-  machine while other builds ran, took about 2 minutes for lint and elab, 30
-  to 45 minutes for the bench builds (the torus bench compiles about 1,800 C++
-  files, most of them per tile), 8 minutes for `make formal` (the progress
-  proof runs to its limit) and 30 to 55 minutes for `make mutants`. That is
-  well over the half-hour aim, and a machine with fewer cores may come close
-  to the CI time limit.
+- `make ci` takes longer than the half-hour aim. One run of `.ci/run` on a
+  clean clone with an empty `HOME` took 51 minutes on this 8-core machine
+  while two unit layouts ran beside it: about 20 minutes for lint, elab, the
+  bench builds, the tests and coverage, 8 minutes for `make formal` (the
+  progress proof runs to its limit) and 22 minutes for `make mutants`.

@@ -7,6 +7,8 @@ it to every output the entry names, and tells the local core when all spikes
 of a timestep have arrived. One instance sits in every tile, and the same
 netlist serves every position of tori from 1x1 to 256x256.
 
+This is version 1.0 of the router. Its `ID` register reads `0x46410100`.
+
 ```
              north link            south link
                  |                     |

@@ -24,6 +24,11 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export PLACE_DENSITY      = 0.60
 
+# Repair past zero, because detailed routing moves slack by a few picoseconds
+# after the last repair and left a hold miss of 0.6 ps at the fast corner
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN  = 20
+
 # The route unit carries its table macro, which sets the die height
 ifneq ($(UNIT),fa_route_unit)
 export CORE_UTILIZATION   = 40

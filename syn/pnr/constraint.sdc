@@ -10,23 +10,103 @@ set uncertainty 50
 # register path, at the launching unit, and not again in each unit the path
 # passes through.
 #
-# Boundary times on the allocator path, in its order: input port register,
-# allocator, slot read in the input port, crossbar, output register. The full
-# router after make synth arrives at 2163 ps on this path (slack 268 ps), and
-# the allocator alone needs about 1400 ps at the slow corner. The slack is
-# shared among the units in proportion to their delay.
-set t_alloc_in  300
-set t_alloc_out 1850
-set t_slot_read 2100
-set t_xbar_out  2250
+# The times come from make pnr-budgets, which times the router synthesized with
+# the unit hierarchy kept at the slow corner. On the worst path through a port,
+# every unit keeps the share of the path delay it takes there, and the path is
+# scaled to the period less the uncertainty: T = u + a (P - u) / (a + P - u - r)
+# for arrival a and required time r at the boundary. Where a path has slack,
+# each unit gets slack in proportion to its delay. Where it has none (the
+# allocator cycle, 465 ps short with the hierarchy kept), each unit is asked to
+# be faster in the same proportion. A port driven by or driving a router pin is
+# marked "pin" and keeps the budget of the full router's constraints.
+set budget(fa_mc_alloc,in) {
+  ej_room 220  mq_room 210  out_cred_avail 290  out_cred_nonmark 270
+  out_mark_last 1520  slot_pend 360  slot_vc1 160  slot_vc2_resp 400  tok_valid 530
+}
+set budget(fa_mc_alloc,out) {
+  out_enter_wait 1750  slot_bubble 2340  slot_depart 1700  slot_sel_slot 1630
+  slot_sel_valid 1560  xbar_src 1750  xbar_valid 2050  xbar_vc 2120
+}
+set budget(fa_input_port,in) {
+  cfg 320  link_flit pin  link_valid pin  link_vc pin  route_res_branch 1600
+  route_res_free 930  route_res_slot 280  route_res_valid 300  route_res_vc1 1040
+  route_rq_take 1720  slot_bubble 2340  slot_depart 1700  slot_sel_slot 1630
+  slot_sel_valid 1560
+}
+set budget(fa_input_port,out) {
+  err 490  flush_empty 660  flush_pend_spike 340  link_bubble pin  link_credit pin
+  route_rq_flit 1070  route_rq_slot 1840  route_rq_valid 1660  slot_pend 360
+  slot_sel_flit 1970  slot_vc1 160  slot_vc2_resp 400
+}
+set budget(fa_route_unit,in) {
+  cfg 390  route_rq_flit 1070  route_rq_slot 1840  route_rq_valid 1660
+  table_req_be 1590  table_req_data 1590  table_req_valid 790  table_req_word 1190
+  table_req_write 1580
+}
+set budget(fa_route_unit,out) {
+  err 1360  flush_tok_parity 390  flush_tok_valid 400  flush_tok_vc1 400
+  route_res_branch 1600  route_res_free 930  route_res_slot 280  route_res_valid 300
+  route_res_vc1 1040  route_rq_take 1720  table_req_ready 600  table_rsp_data 710
+  table_rsp_valid 360
+}
+set budget(fa_crossbar,in) {
+  slot_sel_flit 1970  xbar_src 1750  xbar_valid 2050  xbar_vc 2120
+}
+set budget(fa_crossbar,out) {
+  ej_push_flit 2410  ej_push_valid 2230  mq_push_flit 2130  mq_push_valid 2150
+  out_send_flit 2330  out_send_valid 2140  out_send_vc 2160
+}
+set budget(fa_output_port,in) {
+  cfg 540  link_bubble pin  link_credit pin  link_mark_req pin  out_enter_wait 1750
+  out_send_flit 2330  out_send_valid 2140  out_send_vc 2160  tok_parity 1600
+  tok_valid 1600  tok_vc1 1660  up_mark_ack pin
+}
+set budget(fa_output_port,out) {
+  err 1630  link_flit pin  link_mark_ack pin  link_valid pin  link_vc pin
+  out_cred_avail 270  out_cred_nonmark 270  out_mark_last 1520  up_mark_req pin
+}
+set budget(fa_flush_unit,in) {
+  cfg 1000  csr_wr_parity 1420  csr_wr_valid 150  ej_room 210  flush_empty 660
+  flush_pend_spike 340  flush_tok_parity 390  flush_tok_valid 400  flush_tok_vc1 400
+  out_cred_avail 260
+}
+set budget(fa_flush_unit,out) {
+  csr_cur_parity 270  csr_flags 270  csr_router_empty 780  csr_sent 380  err 1760
+  tok_parity 1400  tok_valid 530  tok_vc1 1660
+}
+set budget(fa_local_port,in) {
+  cfg 360  csr_wr_parity 1430  csr_wr_valid 1230  ej_push_flit 2410
+  ej_push_valid 2230  ej_tready pin  inj_tdata pin  inj_tvalid pin  link_credit 950
+  minj_flit 280  minj_valid 380  tok_parity 1400  tok_valid 1480
+}
+set budget(fa_local_port,out) {
+  csr_inj_hold 280  csr_inj_parity 280  ej_room 210  ej_tdata pin  ej_tvalid pin
+  err 1240  inj_tready pin  link_flit 970  link_valid 1320  link_vc 430
+  minj_ready 700  release_parity pin  release_strobe pin
+}
+set budget(fa_mgmt,in) {
+  csr_cur_parity 270  csr_flags 270  csr_inj_hold 280  csr_inj_parity 280
+  csr_router_empty 780  csr_sent 380  err_in 1460  minj_ready 700  mq_push_flit 2130
+  mq_push_valid 2150  paddr pin  penable pin  psel pin  pstrb pin  pwdata pin
+  pwrite pin  table_req_ready 600  table_rsp_data 710  table_rsp_valid 360
+}
+set budget(fa_mgmt,out) {
+  cfg 320  csr_wr_parity 1420  csr_wr_valid 150  minj_flit 280  minj_valid 380
+  mq_room 210  prdata pin  pready pin  pslverr pin  table_req_be 1590
+  table_req_data 1590  table_req_valid 790  table_req_word 1190  table_req_write 1580
+}
 
-# Other ports between units split the cycle 1000/1500 between the driver and
-# the receiver.
-set t_default 1000
-
-# Router pins keep the budget of the full router's constraints
+# Router pins and ports not in the table
 set pin_in  500
 set pin_out 500
+set t_default 1000
+
+# Clock insertion delay of a neighbouring unit. Its registers sit behind a clock
+# tree like ours, so a signal from it leaves later, and a signal to it is
+# captured later, by about our own insertion delay. We take the smallest sink
+# delay of the small unit layouts at the slow corner, so that the credit stays
+# below the real tree.
+set insertion 40
 
 # Minimum delays. A neighbouring register sits behind a clock tree of about
 # the same insertion delay as ours (three buffer levels, about 100 ps at the
@@ -36,63 +116,10 @@ set pin_out 500
 set in_min 120
 set out_min -10
 
-# Boundary time per unit and port, first match wins: {direction pattern time}.
-# A time of "pin" marks a router pin.
-set budget(fa_mc_alloc) [list \
-  in  *                $t_alloc_in \
-  out *                $t_alloc_out]
-set budget(fa_input_port) [list \
-  in  link_*           pin \
-  in  slot_*           $t_alloc_out \
-  out link_*           pin \
-  out slot_sel_flit    $t_slot_read \
-  out slot_*           $t_alloc_in]
-set budget(fa_route_unit) [list]
-set budget(fa_crossbar) [list \
-  in  xbar_*           $t_alloc_out \
-  in  slot_*           $t_slot_read \
-  out *                $t_xbar_out]
-set budget(fa_output_port) [list \
-  in  out_send_*       $t_xbar_out \
-  in  link_*           pin \
-  out out_cred_*       $t_alloc_in \
-  out out_mark_last    $t_alloc_in \
-  in  out_enter_wait   $t_alloc_out \
-  in  up_*             pin \
-  out up_*             pin \
-  out link_*           pin]
-set budget(fa_flush_unit) [list \
-  out tok_*            $t_alloc_in]
-set budget(fa_local_port) [list \
-  in  ej_push_*        $t_xbar_out \
-  in  inj_t*           pin \
-  in  ej_tready        pin \
-  in  link_*           pin \
-  out ej_room          $t_alloc_in \
-  out ej_t*            pin \
-  out inj_tready       pin \
-  out release_*        pin \
-  out link_*           pin]
-set budget(fa_mgmt) [list \
-  in  mq_push_*        $t_xbar_out \
-  in  p*               pin \
-  out mq_room          $t_alloc_in \
-  out p*               pin]
-
-# Ports of every unit, ahead of its own list. The configuration comes straight
-# from registers of the management unit, and the error increments only feed
-# the small group adders in front of the error counter registers, so a unit
-# that passes configuration through to an error increment keeps most of the
-# cycle for it.
-set common_budget [list \
-  in  cfg*             150 \
-  out err*             1500]
-
 proc boundary {unit direction name} {
-  foreach {dir pattern time} [concat $::common_budget $::budget($unit)] {
-    if {$dir eq $direction && [string match $pattern $name]} {
-      return $time
-    }
+  set key $unit,$direction
+  if {[info exists ::budget($key)] && [dict exists $::budget($key) $name]} {
+    return [dict get $::budget($key) $name]
   }
   return $::t_default
 }
@@ -106,7 +133,7 @@ if {[llength [get_ports -quiet clk]] > 0} {
 set_clock_uncertainty $uncertainty [get_clocks $clk_name]
 
 foreach port [all_inputs] {
-  set name [get_name $port]
+  set name [regsub {\[[0-9]+\]$} [get_name $port] ""]
   if {$name eq "clk"} {
     continue
   }
@@ -114,18 +141,18 @@ foreach port [all_inputs] {
   if {$time eq "pin"} {
     set delay $pin_in
   } else {
-    set delay [expr {$time - $uncertainty}]
+    set delay [expr {$time - $uncertainty + $insertion}]
   }
   set_input_delay -max $delay -clock $clk_name $port
   set_input_delay -min $in_min -clock $clk_name $port
 }
 foreach port [all_outputs] {
-  set name [get_name $port]
+  set name [regsub {\[[0-9]+\]$} [get_name $port] ""]
   set time [boundary $unit out $name]
   if {$time eq "pin"} {
     set delay $pin_out
   } else {
-    set delay [expr {$clk_period - $time}]
+    set delay [expr {$clk_period - $time - $insertion}]
   }
   set_output_delay -max $delay -clock $clk_name $port
   set_output_delay -min $out_min -clock $clk_name $port

@@ -1,0 +1,139 @@
+# Boundary timing of every router unit in the full router, for the layout budgets
+#
+# We read the router netlist synthesized with the unit hierarchy kept and time it
+# at the slow corner with the router constraints. For each unit port the table
+# gives the latest arrival of the signal at the boundary (its driver), the
+# earliest required time of the loads on the far side, and the slack left
+# between them, worst over every bit and every instance of the unit.
+foreach lib $::env(FA_WC_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(FA_NETLIST)
+link_design fa_router
+read_sdc $::env(FA_SDC)
+report_worst_slack -max
+sta::find_requireds
+
+set units {fa_mc_alloc fa_input_port fa_route_unit fa_crossbar fa_output_port
+  fa_flush_unit fa_local_port fa_mgmt}
+
+# Unit of a top-level instance, from its module name
+proc unit_of {cell} {
+  set module [get_property $cell ref_name]
+  foreach unit $::units {
+    if {$module eq $unit || [string first "${unit}\$" $module] == 0} {
+      return $unit
+    }
+  }
+  return ""
+}
+
+# Port name of the flat-port layout wrapper: interface array indices and bit
+# indices dropped, and the interface instance names the wrappers shorten
+proc flat_name {port} {
+  regsub -all {\[[0-9]+\]} $port "" name
+  regsub -all {[.]} $name "_" name
+  regsub {^flush_src_} $name "flush_" name
+  regsub {^table_port_} $name "table_" name
+  return $name
+}
+
+proc path_time {pin kind} {
+  set vertex [lindex [$pin vertices] 0]
+  if {$vertex eq "" || $vertex eq "NULL"} {
+    return ""
+  }
+  if {$kind eq "arrival"} {
+    set path [sta::vertex_worst_arrival_path $vertex max]
+  } else {
+    set path [sta::vertex_worst_slack_path $vertex max]
+  }
+  if {$path eq "NULL"} {
+    return ""
+  }
+  set value [$path $kind]
+  if {abs($value) > 1e-6} {
+    return ""
+  }
+  return [expr {$value * 1e12}]
+}
+
+# Arrival at the driver and required time at the loads outside (output) or
+# inside (input) the unit, worst per unit and wrapper port
+foreach cell [get_cells *] {
+  set unit [unit_of $cell]
+  if {$unit eq ""} {
+    continue
+  }
+  set inst [get_full_name $cell]
+  foreach hpin [get_pins -of_objects $cell] {
+    set port [flat_name [get_name [$hpin port]]]
+    if {$port in {clk rst_n}} {
+      continue
+    }
+    set direction [get_property $hpin direction]
+    set arrival ""
+    set required ""
+    set peer unit
+    set iterator [$hpin connected_pin_iterator]
+    while {[$iterator has_next]} {
+      set pin [$iterator next]
+      if {![$pin is_leaf] && ![$pin is_top_level_port]} {
+        continue
+      }
+      set inside [expr {[string first "$inst/" [get_full_name $pin]] == 0}]
+      if {[$pin is_driver]} {
+        set arrival [path_time $pin arrival]
+      } elseif {[$pin is_load] && $inside == ($direction eq "input")} {
+        set time [path_time $pin required]
+        if {$time ne "" && ($required eq "" || $time < $required)} {
+          set required $time
+        }
+      }
+      if {[$pin is_top_level_port]} {
+        set peer pin
+      }
+    }
+    $iterator finish
+    if {$arrival eq "" || $required eq ""} {
+      continue
+    }
+
+    # Worst over bits and instances
+    set key [list $unit $direction $port $peer]
+    if {![info exists nets($key)]} {
+      set nets($key) 0
+      set late($key) $arrival
+      set early($key) $required
+      set where($key) $inst
+    }
+    incr nets($key)
+    if {$arrival > $late($key)} {
+      set late($key) $arrival
+      set where($key) $inst
+    }
+    if {$required < $early($key)} {
+      set early($key) $required
+    }
+  }
+}
+
+# Boundary time: the driver's share of the cycle on its worst path, where every
+# unit keeps the fraction of the path it takes here and the path is scaled to
+# the period less the uncertainty
+set period 2500
+set uncertainty 50
+proc boundary {arrival required} {
+  set cycle [expr {$::period - $::uncertainty}]
+  set path [expr {$arrival + $cycle - $required}]
+  return [expr {$::uncertainty + $arrival * $cycle / $path}]
+}
+
+puts [format "%-15s %-6s %-22s %-4s %5s %8s %8s %8s %8s  %s" unit dir port peer nets \
+  arrival required slack boundary "latest instance"]
+foreach key [lsort [array names nets]] {
+  lassign $key unit direction port peer
+  puts [format "%-15s %-6s %-22s %-4s %5d %8.0f %8.0f %8.0f %8.0f  %s" $unit $direction \
+    $port $peer $nets($key) $late($key) $early($key) [expr {$early($key) - $late($key)}] \
+    [boundary $late($key) $early($key)] $where($key)]
+}

@@ -1,10 +1,4 @@
-# Boundary timing of every router unit in the full router, for the layout budgets
-#
-# We read the router netlist synthesized with the unit hierarchy kept and time it
-# at the slow corner with the router constraints. For each unit port the table
-# gives the latest arrival of the signal at the boundary (its driver), the
-# earliest required time of the loads on the far side, and the slack left
-# between them, worst over every bit and every instance of the unit.
+# Unit boundary timing of the full router, for the layout budgets
 foreach lib $::env(FA_WC_LIBS) {
   read_liberty $lib
 }
@@ -59,7 +53,8 @@ proc path_time {pin kind} {
 }
 
 # Arrival at the driver and required time at the loads outside (output) or
-# inside (input) the unit, worst per unit and wrapper port
+# inside (input) the unit, worst over the bits and instances of each wrapper
+# port. A port whose net reaches a router pin is kept apart (peer "pin").
 foreach cell [get_cells *] {
   set unit [unit_of $cell]
   if {$unit eq ""} {

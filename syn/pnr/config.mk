@@ -7,7 +7,12 @@ export DESIGN_NAME        = $(UNIT)_flat
 export DESIGN_NICKNAME    = $(UNIT)
 export PLATFORM           = asap7
 
-# Every unit is read with its flat-port wrapper
+# Every unit is read with its flat-port wrapper. The input port, route unit and
+# output port are laid out as their east instance. The other torus instances
+# differ only in the port constants, which pick bits of the configuration and
+# token vectors and the turn rule of the route unit, and the local input port
+# and route unit drop the torus VC logic. Their port budgets are the worst over
+# every instance.
 export VERILOG_FILES      = $(addprefix $(FA_ROOT)/,$(shell grep '^rtl/' $(FA_ROOT)/rtl/fa_router.f)) \
                             $(FA_ROOT)/syn/pnr/$(UNIT)_flat.sv
 export SDC_FILE           = $(FA_ROOT)/syn/pnr/constraint.sdc

@@ -15,10 +15,12 @@ set uncertainty 50
 # every unit keeps the share of the path delay it takes there, and the path is
 # scaled to the period less the uncertainty: T = u + a (P - u) / (a + P - u - r)
 # for arrival a and required time r at the boundary. Where a path has slack,
-# each unit gets slack in proportion to its delay. Where it has none (the
-# allocator cycle, 465 ps short with the hierarchy kept), each unit is asked to
-# be faster in the same proportion. A port driven by or driving a router pin is
-# marked "pin" and keeps the budget of the full router's constraints.
+# each unit gets slack in proportion to its delay, and a driver gets at least
+# 200 ps of it (or half, if less) for its clock tree and output buffer. Where a
+# path has none (the allocator cycle, 465 ps short with the hierarchy kept),
+# each unit is asked to be faster in the same proportion. An input takes the
+# later of its own time and its driver's. A port driven by or driving a router
+# pin is marked "pin" and keeps the budget of the full router's constraints.
 set budget(fa_mc_alloc,in) {
   ej_room 220  mq_room 210  out_cred_avail 290  out_cred_nonmark 270
   out_mark_last 1520  slot_pend 360  slot_vc1 160  slot_vc2_resp 400  tok_valid 530
@@ -28,8 +30,8 @@ set budget(fa_mc_alloc,out) {
   slot_sel_valid 1560  xbar_src 1750  xbar_valid 2050  xbar_vc 2120
 }
 set budget(fa_input_port,in) {
-  cfg 320  link_flit pin  link_valid pin  link_vc pin  route_res_branch 1600
-  route_res_free 930  route_res_slot 280  route_res_valid 300  route_res_vc1 1040
+  cfg 400  link_flit pin  link_valid pin  link_vc pin  route_res_branch 1600
+  route_res_free 930  route_res_slot 360  route_res_valid 350  route_res_vc1 1040
   route_rq_take 1720  slot_bubble 2340  slot_depart 1700  slot_sel_slot 1630
   slot_sel_valid 1560
 }
@@ -39,13 +41,13 @@ set budget(fa_input_port,out) {
   slot_sel_flit 1970  slot_vc1 160  slot_vc2_resp 400
 }
 set budget(fa_route_unit,in) {
-  cfg 390  route_rq_flit 1070  route_rq_slot 1840  route_rq_valid 1660
+  cfg 400  route_rq_flit 1070  route_rq_slot 1840  route_rq_valid 1660
   table_req_be 1590  table_req_data 1590  table_req_valid 790  table_req_word 1190
   table_req_write 1580
 }
 set budget(fa_route_unit,out) {
   err 1360  flush_tok_parity 390  flush_tok_valid 400  flush_tok_vc1 400
-  route_res_branch 1600  route_res_free 930  route_res_slot 280  route_res_valid 300
+  route_res_branch 1600  route_res_free 930  route_res_slot 360  route_res_valid 350
   route_res_vc1 1040  route_rq_take 1720  table_req_ready 600  table_rsp_data 710
   table_rsp_valid 360
 }
@@ -68,30 +70,30 @@ set budget(fa_output_port,out) {
 set budget(fa_flush_unit,in) {
   cfg 1000  csr_wr_parity 1420  csr_wr_valid 150  ej_room 210  flush_empty 660
   flush_pend_spike 340  flush_tok_parity 390  flush_tok_valid 400  flush_tok_vc1 400
-  out_cred_avail 260
+  out_cred_avail 270
 }
 set budget(fa_flush_unit,out) {
-  csr_cur_parity 270  csr_flags 270  csr_router_empty 780  csr_sent 380  err 1760
+  csr_cur_parity 360  csr_flags 360  csr_router_empty 780  csr_sent 380  err 1760
   tok_parity 1400  tok_valid 530  tok_vc1 1660
 }
 set budget(fa_local_port,in) {
-  cfg 360  csr_wr_parity 1430  csr_wr_valid 1230  ej_push_flit 2410
+  cfg 400  csr_wr_parity 1430  csr_wr_valid 1230  ej_push_flit 2410
   ej_push_valid 2230  ej_tready pin  inj_tdata pin  inj_tvalid pin  link_credit 950
-  minj_flit 280  minj_valid 380  tok_parity 1400  tok_valid 1480
+  minj_flit 350  minj_valid 380  tok_parity 1400  tok_valid 1480
 }
 set budget(fa_local_port,out) {
-  csr_inj_hold 280  csr_inj_parity 280  ej_room 210  ej_tdata pin  ej_tvalid pin
+  csr_inj_hold 360  csr_inj_parity 360  ej_room 210  ej_tdata pin  ej_tvalid pin
   err 1240  inj_tready pin  link_flit 970  link_valid 1320  link_vc 430
   minj_ready 700  release_parity pin  release_strobe pin
 }
 set budget(fa_mgmt,in) {
-  csr_cur_parity 270  csr_flags 270  csr_inj_hold 280  csr_inj_parity 280
-  csr_router_empty 780  csr_sent 380  err_in 1460  minj_ready 700  mq_push_flit 2130
+  csr_cur_parity 360  csr_flags 360  csr_inj_hold 360  csr_inj_parity 360
+  csr_router_empty 780  csr_sent 380  err_in 1760  minj_ready 700  mq_push_flit 2130
   mq_push_valid 2150  paddr pin  penable pin  psel pin  pstrb pin  pwdata pin
   pwrite pin  table_req_ready 600  table_rsp_data 710  table_rsp_valid 360
 }
 set budget(fa_mgmt,out) {
-  cfg 320  csr_wr_parity 1420  csr_wr_valid 150  minj_flit 280  minj_valid 380
+  cfg 400  csr_wr_parity 1420  csr_wr_valid 150  minj_flit 350  minj_valid 380
   mq_room 210  prdata pin  pready pin  pslverr pin  table_req_be 1590
   table_req_data 1590  table_req_valid 790  table_req_word 1190  table_req_write 1580
 }

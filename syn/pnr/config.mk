@@ -30,9 +30,16 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export PLACE_DENSITY      = 0.60
 
 # Repair past zero, because detailed routing moves slack by a few picoseconds
-# after the last repair and left a hold miss of 0.6 ps at the fast corner
+# after the last repair and left a hold miss of 0.6 ps at the fast corner. The
+# input port is the exception for hold. Its slot memory takes every link flit
+# straight from the pins, and a hold margin there asked for more buffers than
+# repair_timing may insert, which stopped clock tree synthesis.
 export SETUP_SLACK_MARGIN = 20
+ifneq ($(UNIT),fa_input_port)
 export HOLD_SLACK_MARGIN  = 20
+else
+export HOLD_SLACK_MARGIN  = 0
+endif
 
 # The route unit carries its table macro, which sets the die height
 ifneq ($(UNIT),fa_route_unit)

@@ -86,6 +86,7 @@ yices, eqy, ccache, gcc and GNU make.
 | `make model` | Murphi models (outside CI, installs rumur) |
 | `make synth` | Stock OpenROAD flow synthesis of the full router and slow-corner timing (outside CI) |
 | `make pnr` | Layout of each unit at full size with the stock OpenROAD flow, and its sign-off check (outside CI) |
+| `make pnr-budgets` | Synthesis of the full router with its unit hierarchy kept, and the arrival and required time of every unit port for the layout budgets (outside CI) |
 | `make gatesim` | The `make synth` netlist in one router test (Verilator) and from X through reset (Icarus) (outside CI) |
 
 The full router is about 94,000 cells, past the 40,000 cells that a layout on
@@ -94,7 +95,11 @@ size, from one configuration (`syn/pnr/config.mk`) and one SDC
 (`syn/pnr/constraint.sdc`). Yosys with `read_slang` does not accept interface
 ports on the top module, so every unit is laid out inside a thin wrapper in
 `syn/pnr` that only gives it flat ports. Port delays are budgeted from the full
-router's `make synth` timing.
+router synthesized with its unit hierarchy kept (`make pnr-budgets`), because
+the flat `make synth` netlist has no unit boundaries left to time. Only the
+east instance of the input port, route unit and output port is laid out. The
+other instances differ only in port constants, and their budgets are the worst
+over every instance.
 
 ## Measured results
 
@@ -114,7 +119,21 @@ by the make target named beside it.
 | Mutation table, 30 deliberate test bugs | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passes `router.unicast_multicast` | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
-| Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | 3 of 8 units laid out, each routed with no DRC violation, each missing setup against its unit budget (see known issues) | `make pnr` |
+| Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met. 6 of 8 units routed with no DRC violation and no unrouted net, each missing WC setup (-34.5 ps to -167.4 ps). `fa_mc_alloc` and `fa_input_port` not routed (see the table below and known issues) | `make pnr` |
+
+Unit layouts, each from `make pnr UNIT=<unit>` with the budgets of
+`make pnr-budgets`, read by `make pnr-check` (slack in ps):
+
+| Unit | Cells | WC setup | BC setup | WC hold | BC hold | DRC | Unrouted |
+|---|---|---|---|---|---|---|---|
+| `fa_mc_alloc` | 20,164 after synthesis | -150.0 after global route | - | - | +21.0 after global route | not routed | - |
+| `fa_input_port` | 18,833 after synthesis | -231.7 after global route | - | - | +0.6 after global route | not routed | - |
+| `fa_route_unit` (with its macro) | 1,669 | -34.5 | +12.2 | +39.2 | +6.7 | 0 | 0 |
+| `fa_crossbar` | 2,890 | -54.7 | +40.0 | +60.0 | +60.0 | 0 | 0 |
+| `fa_output_port` | 838 | -52.8 | +94.8 | +31.3 | +18.6 | 0 | 0 |
+| `fa_flush_unit` | 758 | -87.1 | +66.1 | +31.3 | +25.0 | 0 | 0 |
+| `fa_local_port` | 2,242 | -72.1 | +34.6 | +22.9 | +21.3 | 0 | 0 |
+| `fa_mgmt` | 14,955 | -167.4 | -11.5 | +39.5 | +18.1 | 0 | 0 |
 
 The synthesis figure has ideal clocks and no wire load. The line and branch
 figures count Verilator's points (a line point is a block of statements, a
@@ -145,17 +164,34 @@ the suite, and `make ci` lists it without counting it.
 - Each VC2 cover point is hit by a single directed flit without contention,
   and the bubble returned to the dateline output in `router.vc2_mark` comes
   from the peer model, not from a downstream router.
-- `make pnr` has been run on three units so far, each routed with no DRC
-  violation and no unrouted net, and each missing setup against the unit
-  budgets of `syn/pnr/constraint.sdc`: `fa_output_port` (792 cells, WC setup
-  -274 ps, on a path from `cfg` to `err` before those ports were budgeted
-  early and late), `fa_flush_unit` (803 cells, -996 ps, from
-  `flush_pend_spike` to `tok_vc1`) and `fa_crossbar` (2,834 cells, -89 ps,
-  from the slot flit to `ej_push_valid`). The budgets are estimates per port
-  group and do not yet follow the cross-unit paths of the full router, whose
-  synthesis has a positive slack. The other five units have not been laid out,
-  and only the east variant of the input port, route unit and output port is
-  configured.
+- The allocation cycle does not fit 2.5 ns when the units keep their
+  boundaries, so no unit layout meets its budget. With the unit hierarchy
+  kept, the synthesized router has a worst setup slack of -465 ps at the slow
+  corner (`make pnr-budgets`), against +299 ps for the flat netlist of
+  `make synth`, which optimizes across the units. The path runs from the input
+  port's slot state and the flush unit's token choice through the allocator,
+  the slot read and the crossbar into registers of the output port, the local
+  port and the management unit. The budgets ask every unit on it to be about
+  16% faster than its synthesized share, and the layouts miss by 35 to 232 ps
+  at WC (`fa_mgmt` also by 11.5 ps at BC). Closing it needs pipelining inside
+  the allocation cycle, which changes the three-cycle hop or the credit timing
+  and has not been done. The figures are the best of two layout attempts per
+  unit, except `fa_mgmt`, laid out once with these budgets, and
+  `fa_mc_alloc`, whose attempt with them was stopped in detailed routing.
+- `fa_route_unit` misses WC setup by 34.5 ps on the feedthrough from
+  `route_rq_valid` to `route_rq_take`. That path has 1,076 ps of slack in the
+  router, but the proportional budget leaves the unit a 60 ps window, less
+  than its two port buffers and one gate.
+- `fa_mc_alloc` (20,164 cells) and `fa_input_port` (18,833 cells) have not
+  been routed. Detailed routing of `fa_mc_alloc` left 12,471 violations after
+  its first pass (about 25 minutes a pass) and was stopped, and that of
+  `fa_input_port` was stopped with 3,770 violations after its first pass.
+  Their figures in the table are from global routing.
+- The unit layouts buffer every port, as the stock flow does, which adds
+  about 45 ps per unit crossing that the full router would not have. The
+  maximum port delays credit 40 ps of the neighbouring unit's clock insertion
+  delay. The input port is repaired with no hold margin, the other units with
+  20 ps.
 - The minimum input delay of the unit layouts is an estimate of the launching
   clock tree (120 ps), not a figure taken from a layout of the full router.
 - The flush models `flush_msgs` and `flush_pipe` ran past the 300 s limit of

@@ -192,6 +192,10 @@ the suite, and `make ci` lists it without counting it.
   maximum port delays credit 40 ps of the neighbouring unit's clock insertion
   delay. The input port is repaired with no hold margin, the other units with
   20 ps.
+- `make gatesim` was last passed before the testbenches moved the router
+  behind the bench wrapper `fa_tb_router_block`. The wrapper has since been
+  changed so that the netlist build accepts it, but `gatesim-router` has not
+  finished a run on this tree.
 - The minimum input delay of the unit layouts is an estimate of the launching
   clock tree (120 ps), not a figure taken from a layout of the full router.
 - The flush models `flush_msgs` and `flush_pipe` ran past the 300 s limit of

@@ -117,7 +117,7 @@ by the make target named beside it.
 | Cover points of the test plan | every point hit | 115 of 115 hit | `make coverage` |
 | Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved. Progress not closed (see known issues) | `make formal` |
 | Mutation table, 30 deliberate test bugs | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
-| Synthesized netlist in a router test | passes one top-level test | passes `router.unicast_multicast` | `make gatesim` (`gatesim-router`) |
+| Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` before the bench wrapper change, not rerun on this tree (see known issues) | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
 | Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met. 6 of 8 units routed with no DRC violation and no unrouted net, each missing WC setup (-34.5 ps to -167.4 ps). `fa_mc_alloc` and `fa_input_port` not routed (see the table below and known issues) | `make pnr` |
 

@@ -1,4 +1,4 @@
-// Crossbar to the ejection queue of the local port
+// Local output stage to the ejection queue of the local port
 
 interface fa_ej_if;
   import fa_pkg::*;
@@ -8,7 +8,7 @@ interface fa_ej_if;
   logic [FlitWidth-1:0] push_flit;
 
   modport eject(output room, input push_valid, input push_flit);
-  modport alloc(input room);
+  modport alloc(input room, output push_valid, output push_flit);
+  modport hint(input room);
   modport flush(input room);
-  modport xbar(output push_valid, output push_flit);
 endinterface

@@ -1,4 +1,4 @@
-// Crossbar to the management unit: requests and responses reaching the local output
+// Local output stage to the management unit: requests and responses reaching the local output
 
 interface fa_mq_if;
   import fa_pkg::*;
@@ -8,6 +8,6 @@ interface fa_mq_if;
   logic [FlitWidth-1:0] push_flit;
 
   modport mgmt(output room, input push_valid, input push_flit);
-  modport alloc(input room);
-  modport xbar(output push_valid, output push_flit);
+  modport alloc(input room, output push_valid, output push_flit);
+  modport hint(input room);
 endinterface

@@ -1,4 +1,4 @@
-// Torus output port: credit state out, crossbar flit in
+// Torus output port and its output stage: credit state, mark handoff wait and the sent flit
 
 interface fa_out_if;
   import fa_pkg::*;
@@ -8,10 +8,10 @@ interface fa_out_if;
   logic                 cred_nonmark;
   logic                 mark_last;
 
-  // A VC2 flit waits to enter the ring here, driven by the allocator
+  // A VC2 flit waits to enter the ring here, driven by the output stage
   logic                 enter_wait;
 
-  // Flit from the crossbar
+  // Granted flit, driven by the output stage
   logic                 send_valid;
   logic [  VcWidth-1:0] send_vc;
   logic [FlitWidth-1:0] send_flit;
@@ -26,7 +26,17 @@ interface fa_out_if;
       input send_flit
   );
 
-  modport alloc(input cred_avail, input cred_nonmark, input mark_last, output enter_wait);
+  modport alloc(
+      input cred_avail,
+      input cred_nonmark,
+      input mark_last,
+      output enter_wait,
+      output send_valid,
+      output send_vc,
+      output send_flit
+  );
+
+  // Room as the input stages and the flush unit see it
+  modport hint(input cred_avail, input cred_nonmark);
   modport flush(input cred_avail);
-  modport xbar(output send_valid, output send_vc, output send_flit);
 endinterface

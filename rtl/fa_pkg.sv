@@ -28,6 +28,14 @@ package fa_pkg;
   localparam int unsigned TagWidth = 2;
   localparam int unsigned PortWidth = 3;
 
+  // Header sideband of a slot: type, parity and tree ID of a spike, or type and
+  // destination of a management flit, the top bits of the flit
+  localparam int unsigned HeadWidth = 19;
+  localparam int unsigned HeadLsb = FlitWidth - HeadWidth;
+
+  // Slot memory macro, one per input
+  localparam int unsigned SlotMemWords = 64;
+
   // Route table geometry: four entries per word, one entry per byte
   localparam int unsigned EntriesPerWord = 4;
   localparam int unsigned TableWords = NumTrees / EntriesPerWord;

@@ -108,12 +108,11 @@ module fa_router
 
   fa_link_if link_in[NumPorts] ();
   fa_link_if link_out[NumTorus] ();
-  fa_route_if #(.SlotsPerVc(SlotsPerVc)) route[NumPorts] ();
-  fa_slot_if #(.SlotsPerVc(SlotsPerVc)) slot[NumPorts] ();
   fa_flush_src_if flush_src[NumPorts] ();
   fa_table_if table_port[NumPorts] ();
+  fa_nom_if nom[NumPorts] ();
+  fa_grant_if grant[NumPorts] ();
   fa_out_if out[NumTorus] ();
-  fa_xbar_if xbar ();
   fa_tok_if tok ();
   fa_ej_if ej ();
   fa_mq_if mq ();
@@ -165,70 +164,42 @@ module fa_router
   assign link_out[PortSouth].credit = south_out_credit;
   assign link_out[PortSouth].bubble = south_out_bubble;
 
-  // Inputs and route units
+  // Input slices
   for (genvar port = 0; port < NumPorts; port++) begin : g_input
-    fa_input_port #(
-        .PortId    (port),
-        .SlotsPerVc(SlotsPerVc)
-    ) u_input_port (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .cfg      (cfg),
-        .link     (link_in[port]),
-        .route    (route[port]),
-        .slot     (slot[port]),
-        .flush_src(flush_src[port]),
-        .err      (err[ErrSrcInput+port])
-    );
-
-    fa_route_unit #(
+    fa_input_slice #(
         .PortId    (port),
         .SlotsPerVc(SlotsPerVc),
         .TableDepth(TableDepth)
-    ) u_route_unit (
+    ) u_input_slice (
         .clk       (clk),
         .rst_n     (rst_n),
         .cfg       (cfg),
-        .route     (route[port]),
+        .link      (link_in[port]),
         .table_port(table_port[port]),
         .flush_src (flush_src[port]),
-        .err       (err[ErrSrcRoute+port])
+        .nom       (nom[port]),
+        .grant     (grant),
+        .out       (out),
+        .ej        (ej),
+        .mq        (mq),
+        .err_port  (err[ErrSrcInput+port]),
+        .err_route (err[ErrSrcRoute+port])
     );
   end
 
-  // Allocation and switching
-  fa_mc_alloc #(
-      .SlotsPerVc(SlotsPerVc)
-  ) u_mc_alloc (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .slot (slot),
-      .out  (out),
-      .ej   (ej),
-      .mq   (mq),
-      .tok  (tok),
-      .xbar (xbar)
-  );
-
-  fa_crossbar u_crossbar (
-      .xbar(xbar),
-      .slot(slot),
-      .out (out),
-      .ej  (ej),
-      .mq  (mq)
-  );
-
-  // Torus outputs
+  // Torus output slices
   for (genvar port = 0; port < NumTorus; port++) begin : g_output
     // The ring of this output is fed from upstream through the opposite input
     localparam int unsigned Upstream = int'(opposite_port(PortWidth'(port)));
 
-    fa_output_port #(
+    fa_output_slice #(
         .PortId(port)
-    ) u_output_port (
+    ) u_output_slice (
         .clk  (clk),
         .rst_n(rst_n),
         .cfg  (cfg),
+        .nom  (nom),
+        .grant(grant[port]),
         .out  (out[port]),
         .tok  (tok),
         .link (link_out[port]),
@@ -268,10 +239,10 @@ module fa_router
       .err      (err[ErrSrcFlush])
   );
 
-  // Local port
-  fa_local_port #(
+  // Local slice
+  fa_local_slice #(
       .SlotsPerVc(SlotsPerVc)
-  ) u_local_port (
+  ) u_local_slice (
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg           (cfg),
@@ -285,7 +256,10 @@ module fa_router
       .release_parity(release_parity),
       .link          (link_in[PortLocal]),
       .minj          (minj),
+      .nom           (nom),
+      .grant         (grant[PortLocal]),
       .ej            (ej),
+      .mq            (mq),
       .tok           (tok),
       .csr           (flush_csr),
       .err           (err[ErrSrcLocal])

@@ -1,4 +1,4 @@
-// Input port to allocator and crossbar: routed slots, the selection and departures
+// Input port to the allocator's input stage: slot state, slot memory read and departures
 
 interface fa_slot_if #(
     parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc
@@ -10,25 +10,30 @@ interface fa_slot_if #(
   localparam int unsigned SlotWidth = $clog2(NumSlots);
   // verilator lint_on VARHIDDEN
 
-  // Routed slots, driven by the input port
+  // Pending branches and their VCs, with this cycle's route result merged in.
+  // Only the VC2 head shows its branches. Driven by the input port.
   logic [ NumSlots-1:0][NumPorts-1:0] pend;
   logic [ NumSlots-1:0][NumTorus-1:0] vc1;
   logic                               vc2_resp;
+  logic                               port_on;
 
-  // Selection, driven by the allocator
+  // Nomination of this cycle, the slot memory read address. Driven by the input stage.
+  logic                               rd_valid;
+  logic [SlotWidth-1:0]               rd_slot;
+
+  // Departures of last cycle's nomination. Driven by the input stage.
   logic                               sel_valid;
   logic [SlotWidth-1:0]               sel_slot;
   logic [ NumPorts-1:0]               depart;
   logic                               bubble;
 
-  // Selected slot contents, driven by the input port
-  logic [FlitWidth-1:0]               sel_flit;
-
   modport port(
       output pend,
       output vc1,
       output vc2_resp,
-      output sel_flit,
+      output port_on,
+      input rd_valid,
+      input rd_slot,
       input sel_valid,
       input sel_slot,
       input depart,
@@ -39,11 +44,12 @@ interface fa_slot_if #(
       input pend,
       input vc1,
       input vc2_resp,
+      input port_on,
+      output rd_valid,
+      output rd_slot,
       output sel_valid,
       output sel_slot,
       output depart,
       output bubble
   );
-
-  modport xbar(input sel_flit);
 endinterface

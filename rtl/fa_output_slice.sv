@@ -1,0 +1,47 @@
+// Output slice: the allocator's output stage for one torus output, its
+// crossbar column and the output port. Cycle 2 of the hop enters it from the
+// input slices' nomination registers and slot memory read ports.
+
+module fa_output_slice
+  import fa_pkg::*;
+#(
+    parameter int unsigned PortId = 0
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  cfg_t             cfg,
+           fa_nom_if.alloc   nom  [NumPorts],
+           fa_grant_if.alloc grant,
+           fa_out_if         out,
+           fa_tok_if         tok,
+           fa_link_if.tx     link,
+           fa_link_if.up     up,
+    output err_inc_t         err
+);
+
+  fa_alloc_out #(
+      .PortId(PortId)
+  ) u_alloc_out (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .nom  (nom),
+      .grant(grant),
+      .out  (out),
+      .tok  (tok)
+  );
+
+  fa_output_port #(
+      .PortId(PortId)
+  ) u_output_port (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .out  (out),
+      .tok  (tok),
+      .link (link),
+      .up   (up),
+      .err  (err)
+  );
+
+endmodule

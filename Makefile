@@ -128,6 +128,14 @@ model:
 	@command -v rumur > /dev/null || { apt-get update && apt-get install -y rumur; }
 	@model/run_models.sh $(BUILD)/model
 
+# Cycle model of the two-stage allocator under the saturation load (outside CI)
+ALLOC_WINDOW ?= 2500
+.PHONY: alloc-model
+alloc-model:
+	@mkdir -p $(BUILD)/alloc_model
+	@gcc -std=c99 -O2 -Wall -Wextra -o $(BUILD)/alloc_model/fa_alloc_model dv/ref/fa_alloc_model.c
+	@set -o pipefail; $(BUILD)/alloc_model/fa_alloc_model -w $(ALLOC_WINDOW) 1 2 3 | tee $(BUILD)/alloc_model/results.txt
+
 # Synthesis with the stock flow and post-synthesis timing at the slow corner (outside CI)
 ASAP7_LIB   = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_RESULTS = $(abspath $(BUILD)/syn)/results/asap7/fa_router/base

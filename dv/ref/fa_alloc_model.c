@@ -1,0 +1,560 @@
+/* Cycle model of the two-stage allocator under the saturation traffic */
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+enum { EAST, WEST, NORTH, SOUTH, LOCAL, PORTS };
+
+#define VCS 3
+#define SPIKE_VCS 2
+#define POOL 8
+#define SLOTS (VCS * POOL)
+#define MAX_BANKS 2
+#define CREDITS 8
+#define CREDIT_DELAY 3
+#define EJECT_DEPTH 4
+#define WARMUP 500
+#define TARGET 75.0
+
+static long window = 2500;
+
+static const char *const port_names[PORTS] = {"east", "west", "north", "south", "local"};
+
+/* Destinations and weights of router.saturation */
+static const int routes[PORTS][3] = {
+    {WEST, NORTH, SOUTH}, {EAST, NORTH, SOUTH}, {SOUTH, LOCAL, -1}, {NORTH, LOCAL, -1}, {EAST, WEST, -1},
+};
+static const int weights[PORTS][3] = {{2, 1, 1}, {2, 1, 1}, {1, 1, 0}, {1, 1, 0}, {1, 1, 0}};
+
+struct form {
+    const char *name;
+    int banks;
+    int ideal;
+};
+
+struct slot {
+    int busy;
+    int vc;
+    unsigned pending;
+    int out_vc[PORTS];
+    long routed;
+};
+
+struct nomination {
+    int valid;
+    int slot;
+    unsigned outputs;
+};
+
+struct input {
+    struct slot slot[SLOTS];
+    int upstream[VCS];
+    int owed[VCS];
+    int pulse[VCS];
+    int arrival;
+    int arrival_vc;
+    int arrival_out;
+    int output_pointer[MAX_BANKS];
+    int slot_pointer[MAX_BANKS][PORTS];
+    struct nomination nominated[MAX_BANKS];
+};
+
+struct output {
+    int credit[VCS];
+    long due[VCS][CREDITS];
+    int due_head[VCS];
+    int due_count[VCS];
+    int vc_pointer;
+    int input_pointer[VCS];
+    int ejecting;
+    long busy;
+};
+
+struct grant {
+    int input;
+    int bank;
+};
+
+struct sim {
+    const struct form *form;
+    uint64_t rng;
+    struct input in[PORTS];
+    struct output out[PORTS];
+    long sent;
+    long departed;
+};
+
+static uint64_t next_random(struct sim *sim)
+{
+    uint64_t z = (sim->rng += 0x9E3779B97F4A7C15ULL);
+
+    z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ULL;
+    z = (z ^ (z >> 27)) * 0x94D049BB133111EBULL;
+    return z ^ (z >> 31);
+}
+
+static int pick(struct sim *sim, int range)
+{
+    return (int)(next_random(sim) % (uint64_t)range);
+}
+
+static int bank_of(const struct sim *sim, int slot)
+{
+    return sim->form->banks == 2 ? slot & 1 : 0;
+}
+
+/* Tile (1, 1) of a 4 by 4 torus has no dateline, so straight on keeps the VC and a turn takes VC0 */
+static int output_vc(int input, int output, int vc)
+{
+    if (output == LOCAL || input == LOCAL)
+        return 0;
+    if ((input == EAST && output == WEST) || (input == WEST && output == EAST) ||
+        (input == NORTH && output == SOUTH) || (input == SOUTH && output == NORTH))
+        return vc;
+    return 0;
+}
+
+static int has_room(const struct output *out, int output, int vc)
+{
+    if (output == LOCAL)
+        return out->ejecting < EJECT_DEPTH;
+    return out->credit[vc] > 0;
+}
+
+static int first_from(unsigned outputs, int pointer)
+{
+    for (int k = 0; k < PORTS; k++) {
+        int o = (pointer + k) % PORTS;
+
+        if (outputs & (1u << o))
+            return o;
+    }
+    return -1;
+}
+
+static int was_nominated(const struct input *in, int slot)
+{
+    for (int bank = 0; bank < MAX_BANKS; bank++)
+        if (in->nominated[bank].valid && in->nominated[bank].slot == slot)
+            return 1;
+    return 0;
+}
+
+/* Output stage: one grant per output, VC first, then input, each round robin */
+static void output_stage(struct sim *sim, struct grant grants[PORTS])
+{
+    for (int o = 0; o < PORTS; o++) {
+        struct output *out = &sim->out[o];
+        int request[VCS][PORTS];
+        int bank_at[PORTS];
+
+        memset(request, 0, sizeof request);
+        grants[o].input = -1;
+        for (int i = 0; i < PORTS; i++) {
+            for (int bank = 0; bank < sim->form->banks; bank++) {
+                const struct nomination *nom = &sim->in[i].nominated[bank];
+                int vc;
+
+                if (!nom->valid || !(nom->outputs & (1u << o)))
+                    continue;
+                vc = sim->in[i].slot[nom->slot].out_vc[o];
+                if (has_room(out, o, vc)) {
+                    request[vc][i] = 1;
+                    bank_at[i] = bank;
+                }
+            }
+        }
+
+        for (int k = 0; k < VCS && grants[o].input < 0; k++) {
+            int vc = (out->vc_pointer + k) % VCS;
+
+            for (int m = 0; m < PORTS; m++) {
+                int i = (out->input_pointer[vc] + m) % PORTS;
+
+                if (!request[vc][i])
+                    continue;
+                grants[o].input = i;
+                grants[o].bank = bank_at[i];
+                out->vc_pointer = (vc + 1) % VCS;
+                out->input_pointer[vc] = (i + 1) % PORTS;
+                break;
+            }
+        }
+    }
+}
+
+/* Input stage: per bank, round robin over outputs, then over slots */
+static void input_stage(struct sim *sim, long cycle, struct nomination next[PORTS][MAX_BANKS])
+{
+    for (int i = 0; i < PORTS; i++) {
+        struct input *in = &sim->in[i];
+        unsigned taken = 0;
+
+        for (int bank = 0; bank < sim->form->banks; bank++) {
+            unsigned offer[SLOTS];
+            unsigned any = 0;
+            int chosen_output;
+            int chosen_slot = -1;
+
+            next[i][bank].valid = 0;
+            for (int s = 0; s < SLOTS; s++) {
+                const struct slot *slot = &in->slot[s];
+
+                offer[s] = 0;
+                if (!slot->busy || slot->routed > cycle || bank_of(sim, s) != bank)
+                    continue;
+                if (!sim->form->ideal && was_nominated(in, s))
+                    continue;
+                for (int o = 0; o < PORTS; o++)
+                    if ((slot->pending & (1u << o)) && !(taken & (1u << o)) &&
+                        has_room(&sim->out[o], o, slot->out_vc[o]))
+                        offer[s] |= 1u << o;
+                any |= offer[s];
+            }
+            if (!any)
+                continue;
+
+            chosen_output = first_from(any, in->output_pointer[bank]);
+            for (int k = 0; k < SLOTS && chosen_slot < 0; k++) {
+                int s = (in->slot_pointer[bank][chosen_output] + k) % SLOTS;
+
+                if (offer[s] & (1u << chosen_output))
+                    chosen_slot = s;
+            }
+
+            next[i][bank].valid = 1;
+            next[i][bank].slot = chosen_slot;
+            next[i][bank].outputs = offer[chosen_slot];
+            taken |= offer[chosen_slot];
+        }
+    }
+}
+
+/*
+ * The outcome of a nomination moves its input pointers one cycle late. A grant
+ * moves the output pointer past the granted output, and a miss parks it on the
+ * nominated output, so the refused output is asked first again.
+ */
+static void apply_grants(struct sim *sim, const struct grant grants[PORTS], unsigned freed[PORTS])
+{
+    for (int i = 0; i < PORTS; i++)
+        freed[i] = 0;
+
+    for (int i = 0; i < PORTS; i++) {
+        struct input *in = &sim->in[i];
+
+        for (int bank = 0; bank < sim->form->banks; bank++) {
+            const struct nomination *nom = &in->nominated[bank];
+            struct slot *slot;
+            unsigned sent = 0;
+
+            if (!nom->valid)
+                continue;
+            slot = &in->slot[nom->slot];
+            for (int o = 0; o < PORTS; o++)
+                if (grants[o].input == i && grants[o].bank == bank)
+                    sent |= 1u << o;
+            if (!sent) {
+                in->output_pointer[bank] = first_from(nom->outputs, in->output_pointer[bank]);
+                continue;
+            }
+
+            in->output_pointer[bank] = (first_from(sent, in->output_pointer[bank]) + 1) % PORTS;
+            for (int o = 0; o < PORTS; o++)
+                if (sent & (1u << o))
+                    in->slot_pointer[bank][o] = (nom->slot + 1) % SLOTS;
+
+            slot->pending &= ~sent;
+            if (!slot->pending)
+                freed[i] |= 1u << nom->slot;
+        }
+    }
+}
+
+static int choose_bank(const struct sim *sim, const struct input *in, int vc)
+{
+    int used[MAX_BANKS] = {0, 0};
+    int free_in_vc[MAX_BANKS] = {0, 0};
+
+    for (int s = 0; s < SLOTS; s++) {
+        int bank = bank_of(sim, s);
+
+        if (in->slot[s].busy)
+            used[bank]++;
+        else if (s / POOL == vc)
+            free_in_vc[bank]++;
+    }
+    if (sim->form->banks == 1)
+        return 0;
+    if (!free_in_vc[0])
+        return 1;
+    if (!free_in_vc[1])
+        return 0;
+    return used[1] < used[0] ? 1 : 0;
+}
+
+static int write_slot(struct sim *sim, int i, long cycle)
+{
+    struct input *in = &sim->in[i];
+    int vc = in->arrival_vc;
+    int bank = choose_bank(sim, in, vc);
+
+    for (int s = vc * POOL; s < (vc + 1) * POOL; s++) {
+        struct slot *slot = &in->slot[s];
+
+        if (slot->busy || bank_of(sim, s) != bank)
+            continue;
+        slot->busy = 1;
+        slot->vc = vc;
+        slot->pending = 1u << in->arrival_out;
+        for (int o = 0; o < PORTS; o++)
+            slot->out_vc[o] = output_vc(i, o, vc);
+        slot->routed = cycle + 1;
+        return 0;
+    }
+    return -1;
+}
+
+/* Upstream sender: a flit whenever a VC has a credit, VC picked as the bench peer does */
+static void offer_flit(struct sim *sim, int i)
+{
+    struct input *in = &sim->in[i];
+    int vcs = i == LOCAL ? 1 : SPIKE_VCS;
+    int ready[VCS] = {0, 0, 0};
+    int count = 0;
+    int vc;
+    int draw;
+    int total = 0;
+    int k = 0;
+
+    in->arrival = 0;
+    for (int v = 0; v < vcs; v++) {
+        ready[v] = in->upstream[v] > 0;
+        count += ready[v];
+    }
+    if (!count)
+        return;
+    vc = i == LOCAL ? 0 : pick(sim, VCS);
+    while (!ready[vc])
+        vc = (vc + 1) % VCS;
+
+    for (int m = 0; m < 3; m++)
+        total += weights[i][m];
+    draw = pick(sim, total);
+    while (draw >= weights[i][k])
+        draw -= weights[i][k++];
+
+    in->upstream[vc]--;
+    in->arrival = 1;
+    in->arrival_vc = vc;
+    in->arrival_out = routes[i][k];
+    sim->sent++;
+}
+
+static int check_credits(const struct sim *sim)
+{
+    for (int i = 0; i < PORTS; i++) {
+        const struct input *in = &sim->in[i];
+        int vcs = i == LOCAL ? 1 : SPIKE_VCS;
+
+        for (int v = 0; v < vcs; v++) {
+            int held = in->upstream[v] + in->owed[v] + in->pulse[v] + (in->arrival && in->arrival_vc == v);
+
+            for (int s = v * POOL; s < (v + 1) * POOL; s++)
+                held += in->slot[s].busy;
+            if (held != CREDITS)
+                return -1;
+        }
+    }
+    for (int o = 0; o < LOCAL; o++)
+        for (int v = 0; v < VCS; v++)
+            if (sim->out[o].credit[v] + sim->out[o].due_count[v] != CREDITS)
+                return -1;
+    return 0;
+}
+
+static int step(struct sim *sim, long cycle, int measure)
+{
+    struct grant grants[PORTS];
+    struct nomination next[PORTS][MAX_BANKS];
+    unsigned freed[PORTS];
+
+    /*
+     * The ideal form shows this cycle's grants to the input stage, which needs
+     * no exclusion then. The room hint still comes from the counters as they
+     * were before these grants in both forms.
+     */
+    output_stage(sim, grants);
+    if (sim->form->ideal) {
+        apply_grants(sim, grants, freed);
+        input_stage(sim, cycle, next);
+    } else {
+        input_stage(sim, cycle, next);
+        apply_grants(sim, grants, freed);
+    }
+
+    /* Output ports: sends, credit returns, ejection queue */
+    for (int o = 0; o < PORTS; o++) {
+        struct output *out = &sim->out[o];
+        int sending = grants[o].input >= 0;
+
+        if (o == LOCAL) {
+            if (sending && out->ejecting >= EJECT_DEPTH)
+                return -1;
+            if (out->ejecting)
+                out->ejecting--;
+            out->ejecting += sending;
+        } else {
+            if (sending) {
+                const struct input *in = &sim->in[grants[o].input];
+                int vc = in->slot[in->nominated[grants[o].bank].slot].out_vc[o];
+
+                if (out->credit[vc] <= 0 || out->due_count[vc] >= CREDITS)
+                    return -1;
+                out->credit[vc]--;
+                out->due[vc][(out->due_head[vc] + out->due_count[vc]) % CREDITS] = cycle + 1 + CREDIT_DELAY;
+                out->due_count[vc]++;
+            }
+            for (int v = 0; v < VCS; v++) {
+                if (out->due_count[v] && out->due[v][out->due_head[v]] <= cycle) {
+                    out->due_head[v] = (out->due_head[v] + 1) % CREDITS;
+                    out->due_count[v]--;
+                    out->credit[v]++;
+                }
+            }
+        }
+        if (sending) {
+            sim->departed++;
+            if (measure)
+                out->busy++;
+        }
+    }
+
+    /* Inputs: frees, slot write, credit pulses, next offered flit */
+    for (int i = 0; i < PORTS; i++) {
+        struct input *in = &sim->in[i];
+
+        for (int s = 0; s < SLOTS; s++) {
+            if (freed[i] & (1u << s)) {
+                in->slot[s].busy = 0;
+                in->owed[in->slot[s].vc]++;
+            }
+        }
+        if (in->arrival && write_slot(sim, i, cycle))
+            return -1;
+        for (int v = 0; v < VCS; v++) {
+            in->upstream[v] += in->pulse[v];
+            in->pulse[v] = in->owed[v] > 0;
+            in->owed[v] -= in->pulse[v];
+        }
+        offer_flit(sim, i);
+        memcpy(in->nominated, next[i], sizeof in->nominated);
+    }
+    return check_credits(sim);
+}
+
+static int run(const struct form *form, int seed, double busy[PORTS])
+{
+    struct sim *sim = calloc(1, sizeof *sim);
+    long cycles = WARMUP + window;
+    long held = 0;
+    int status = 0;
+
+    if (!sim)
+        return -1;
+    sim->form = form;
+    sim->rng = (uint64_t)seed * 0x2545F4914F6CDD1DULL + 1;
+    for (int p = 0; p < PORTS; p++) {
+        for (int v = 0; v < VCS; v++) {
+            sim->in[p].upstream[v] = v == 0 || (v == 1 && p != LOCAL) ? CREDITS : 0;
+            sim->out[p].credit[v] = CREDITS;
+        }
+    }
+
+    for (long cycle = 0; cycle < cycles && !status; cycle++)
+        status = step(sim, cycle, cycle >= WARMUP);
+
+    for (int i = 0; i < PORTS; i++) {
+        held += sim->in[i].arrival;
+        for (int s = 0; s < SLOTS; s++)
+            held += sim->in[i].slot[s].busy;
+    }
+    if (sim->sent != sim->departed + held)
+        status = -1;
+    for (int o = 0; o < PORTS; o++) {
+        if (sim->out[o].busy < 0 || sim->out[o].busy > window)
+            status = -1;
+        busy[o] = 100.0 * (double)sim->out[o].busy / window;
+    }
+    free(sim);
+    return status;
+}
+
+static int parse_number(const char *text, long *value)
+{
+    char *end;
+
+    *value = strtol(text, &end, 10);
+    return *end || end == text || *value < 1;
+}
+
+int main(int argc, char **argv)
+{
+    static const struct form forms[] = {
+        {"one nomination", 1, 0},
+        {"two banks", 2, 0},
+        {"one nomination, outcome known at once", 1, 1},
+    };
+    int seeds[16];
+    int count = 0;
+
+    for (int k = 1; k < argc; k++) {
+        long value;
+
+        if (!strcmp(argv[k], "-w") && k + 1 < argc) {
+            if (parse_number(argv[++k], &window))
+                goto usage;
+        } else if (count < 16 && !parse_number(argv[k], &value)) {
+            seeds[count++] = (int)value;
+        } else {
+            goto usage;
+        }
+    }
+    if (!count)
+        goto usage;
+
+    printf("busy per output over %ld cycles after %d cycles of warm-up\n", window, WARMUP);
+    for (size_t f = 0; f < sizeof forms / sizeof forms[0]; f++) {
+        double lowest = 100.0;
+        int lowest_output = 0;
+        int lowest_seed = 0;
+
+        for (int k = 0; k < count; k++) {
+            double busy[PORTS];
+
+            if (run(&forms[f], seeds[k], busy)) {
+                printf("%s, seed %d: credit or flit count broken, no figures\n", forms[f].name, seeds[k]);
+                return 1;
+            }
+            printf("%s, seed %d:", forms[f].name, seeds[k]);
+            for (int o = 0; o < PORTS; o++) {
+                printf(" %s %.1f%%", port_names[o], busy[o]);
+                if (busy[o] < lowest) {
+                    lowest = busy[o];
+                    lowest_output = o;
+                    lowest_seed = seeds[k];
+                }
+            }
+            printf("\n");
+        }
+        printf("%s: every output at %.0f%% or more on every seed: %s (lowest %.1f%%, %s, seed %d)\n",
+               forms[f].name, TARGET, lowest >= TARGET ? "yes" : "no", lowest,
+               port_names[lowest_output], lowest_seed);
+    }
+    return 0;
+
+usage:
+    fprintf(stderr, "usage: %s [-w cycles] seed...\n", argv[0]);
+    return 2;
+}

@@ -421,6 +421,146 @@ ejection space available) a spike crosses in exactly 3 cycles from every input
 to every output, including local to local, and every branch of a multicast
 spike leaves in the same cycle.
 
+Throughput
+----------
+
+Under the saturation load of the router testbench (``router.saturation``)
+every output must be busy in at least 70% of the cycles. In that load every
+input is offered a single-destination spike in every cycle in which it holds a
+credit, the peers return each credit 3 cycles after its flit, and the core
+takes an ejected spike in every cycle.
+
+The two-stage allocator, with an input stage in cycle 1 and an output stage in
+cycle 2, was sized with a cycle model of the hop before its RTL was written.
+In the input stage each input nominates a slot together with those of its
+branches that have room by the registered credit counters. In the output stage
+each output grants one nomination after checking the credit of the branch's
+VC as it is now. The outcome of a nomination is known one cycle later, so a
+slot nominated in one cycle is not a candidate in the next. The model runs the
+saturation load with 500 cycles of warm-up and 2,500 measured cycles, and
+busy is the share of measured cycles in which an output sends a flit. We take
+one nomination per input only if every output reaches 75% on all three seeds.
+Otherwise each input's slots are split into two banks, each of which nominates
+one slot per cycle, toward outputs the other bank did not nominate. One
+nomination leaves east at 73.0% on seed 1, so the allocator uses two banks,
+which keep every output at 90.0% or more. The figures below were measured by
+``make alloc-model``. The last form lets the input stage see the outcome in
+the cycle of the grant and shows what the delay costs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 11 11 11 11 11
+
+   * - Form
+     - Seed
+     - East
+     - West
+     - North
+     - South
+     - Local
+   * - One nomination
+     - 1
+     - 73.0%
+     - 78.2%
+     - 78.4%
+     - 80.0%
+     - 84.3%
+   * - One nomination
+     - 2
+     - 75.8%
+     - 76.8%
+     - 79.6%
+     - 79.1%
+     - 84.3%
+   * - One nomination
+     - 3
+     - 77.0%
+     - 76.6%
+     - 78.0%
+     - 79.0%
+     - 82.0%
+   * - Two banks
+     - 1
+     - 91.1%
+     - 93.2%
+     - 97.1%
+     - 95.8%
+     - 96.3%
+   * - Two banks
+     - 2
+     - 94.0%
+     - 90.0%
+     - 95.8%
+     - 97.2%
+     - 98.0%
+   * - Two banks
+     - 3
+     - 93.4%
+     - 91.5%
+     - 95.3%
+     - 96.2%
+     - 97.4%
+   * - One nomination, outcome at once
+     - 1
+     - 74.5%
+     - 75.4%
+     - 76.6%
+     - 80.6%
+     - 85.7%
+   * - One nomination, outcome at once
+     - 2
+     - 76.6%
+     - 76.3%
+     - 79.0%
+     - 79.8%
+     - 83.7%
+   * - One nomination, outcome at once
+     - 3
+     - 77.6%
+     - 76.7%
+     - 76.9%
+     - 79.0%
+     - 84.5%
+
+The decision was taken on these 2,500-cycle figures. Over 200,000 measured
+cycles (``make alloc-model ALLOC_WINDOW=200000``) one nomination averages 76.3%
+to 76.5% at east on the three seeds, so it misses the rule on the shorter run
+and clears it on average by little more than a point. On that run two banks
+stay at 91.8% or more on every output. Knowing the outcome at once moves no
+output of one nomination by more than about two points there (east and west
+lose about one, local gains two). The single nomination per input, not the
+delay, is what limits it.
+
+The model uses the rules below, and the two-stage RTL is to be written to them:
+
+* Bank 0 holds the even slots of every pool and bank 1 the odd ones. A flit
+  is written into the lowest free slot of its VC in the bank with fewer
+  occupied slots (bank 0 on a tie), or in the other bank if that one has no
+  free slot of its VC.
+* A candidate is an occupied slot that is routed, or routed in this cycle,
+  that was not nominated in the previous cycle, and that has a pending branch
+  whose VC has room by the registered counters.
+* Bank 0 nominates first. It takes the first output with a candidate from its
+  output pointer, then the first candidate for that output from its slot
+  pointer for that output, and nominates that slot with all its candidate
+  branches. Bank 1 does the same without the outputs that bank 0 nominated.
+* An output picks a VC among the nominations whose branch VC has a credit (an
+  ejection queue entry at the local output), round robin, then an input of
+  that VC, round robin, and moves both pointers past the grant.
+* In the cycle after the nomination, a grant moves the bank's output pointer
+  past the first granted output and the slot pointer of each granted output
+  past the slot. A miss puts the output pointer on the first nominated output,
+  so that output is tried first again, and leaves the slot pointers.
+* The slot leaves on every output that granted it in that cycle, and it is
+  freed with its last branch. Two slots of one VC freed in one cycle return
+  their credits one per cycle.
+
+The model places the router at tile (1, 1) of a 4 by 4 torus, where no link is
+a dateline, so a spike keeps its VC straight on and takes VC0 after a turn. A
+torus peer picks between VC0 and VC1 as the testbench peer does, which favours
+VC0 two to one while both have credits. Seeds 1 to 3 seed the model's own
+random generator, not the testbench's.
+
 Allocation and ordering
 -----------------------
 

@@ -1,20 +1,22 @@
-// One input's registered nomination toward the output stages, with its flit
+// One input's registered nominations toward the output stages, one per slot
+// memory bank, with their flits. The two nominations of a cycle name disjoint
+// sets of outputs, so an output sees at most one nomination per input.
 
 interface fa_nom_if;
   import fa_pkg::*;
 
-  // Registered nomination, driven by the input stage. Valid is already cleared
+  // Registered nominations, driven by the input stage. Valid is already cleared
   // while the input is disabled.
-  logic                              valid;
-  logic [NumPorts-1:0]               branch;
-  logic [NumTorus-1:0][VcWidth-1:0]  vc;
-  logic [ VcWidth-1:0]               pool;
-  logic                              resp;
+  logic [NumBanks-1:0]                             valid;
+  logic [NumBanks-1:0][NumPorts-1:0]               branch;
+  logic [NumBanks-1:0][NumTorus-1:0][VcWidth-1:0]  vc;
+  logic [NumBanks-1:0][ VcWidth-1:0]               pool;
+  logic [NumBanks-1:0]                             resp;
 
-  // Nominated flit from the slot memory read port, and the pending branches of
-  // the VC2 head before any room check. Driven by the input port.
-  logic [FlitWidth-1:0]              flit;
-  logic [NumPorts-1:0]               vc2_wait;
+  // Nominated flits from the slot memory read ports, and the pending branches
+  // of the VC2 head before any room check. Driven by the input port.
+  logic [NumBanks-1:0][FlitWidth-1:0]              flit;
+  logic [NumPorts-1:0]                             vc2_wait;
 
   modport stage(
       output valid,

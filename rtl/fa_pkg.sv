@@ -33,7 +33,9 @@ package fa_pkg;
   localparam int unsigned HeadWidth = 19;
   localparam int unsigned HeadLsb = FlitWidth - HeadWidth;
 
-  // Slot memory macro, one per input
+  // Slot memory: two banks per input, the even and the odd slots of every
+  // pool, each in its own macro with one read port
+  localparam int unsigned NumBanks = 2;
   localparam int unsigned SlotMemWords = 64;
 
   // Route table geometry: four entries per word, one entry per byte

@@ -1,4 +1,4 @@
-// Input port to the allocator's input stage: slot state, slot memory read and departures
+// Input port to the allocator's input stage: slot state, slot memory reads and departures
 
 interface fa_slot_if #(
     parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc
@@ -12,19 +12,21 @@ interface fa_slot_if #(
 
   // Pending branches and their VCs, with this cycle's route result merged in.
   // Only the VC2 head shows its branches. Driven by the input port.
-  logic [ NumSlots-1:0][NumPorts-1:0] pend;
-  logic [ NumSlots-1:0][NumTorus-1:0] vc1;
+  logic [NumSlots-1:0][NumPorts-1:0]  pend;
+  logic [NumSlots-1:0][NumTorus-1:0]  vc1;
   logic                               vc2_resp;
   logic                               port_on;
 
-  // Nomination of this cycle, the slot memory read address. Driven by the input stage.
-  logic                               rd_valid;
-  logic [SlotWidth-1:0]               rd_slot;
+  // Nominations of this cycle, one per bank: the slot memory read addresses.
+  // Driven by the input stage.
+  logic [NumBanks-1:0]                rd_valid;
+  logic [NumBanks-1:0][SlotWidth-1:0] rd_slot;
 
-  // Departures of last cycle's nomination. Driven by the input stage.
-  logic                               sel_valid;
-  logic [SlotWidth-1:0]               sel_slot;
-  logic [ NumPorts-1:0]               depart;
+  // Departures of last cycle's nominations, one slot per bank. Driven by the
+  // input stage.
+  logic [NumBanks-1:0]                sel_valid;
+  logic [NumBanks-1:0][SlotWidth-1:0] sel_slot;
+  logic [NumBanks-1:0][NumPorts-1:0]  depart;
   logic                               bubble;
 
   modport port(

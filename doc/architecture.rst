@@ -18,31 +18,35 @@ where a case shaped a unit.
 Block diagram
 -------------
 
+The router is built from slices that follow its pipeline. An input slice
+holds everything one input does up to the read of its slot memory, and an
+output slice everything one output does from its allocation stage to its link
+register.
+
 ::
 
-        links in x4     local port (core beats, management flits)
-             |                |
-             v                v
-     +--------------------------------------+
-     | input port x5 (3 pools of 8 slots)   |--> credits upstream
-     +--------------------------------------+
-        | next flit  ^ result       | pending branches
-        v            |              v
-     +------------------+     +---------------------+
-     | route unit x5    |     | multicast allocator |
-     | table copy x5    |     +---------------------+
-     +------------------+           | grants, selected slots
-        ^          | tokens         v
-        |          v          +---------------------+
-        |    +------------+   | crossbar            |
-        |    | flush unit |   +---------------------+
-        |    +------------+      |          |           |
-        |          |             v          v           v
-        |          +-------->  output     ejection    management
-        |       tokens, marker ports x4   queue       unit (APB)
-        |                        |          |           |
-        |                    links out  ej_*, release_* |
-        +------------------ table commands -------------+
+      links in x4      local port (core beats, management flits)
+          |                 |
+          v                 v
+   +--------------------------------------------------+
+   | input slice x5                                   |--> credits upstream
+   |   input port: 3 pools of 8 slots, 2 slot memory  |
+   |   banks, header sideband, arrival order          |
+   |   route unit with its table copy                 |
+   |   input stage of the allocator: 2 nominations    |
+   +--------------------------------------------------+
+        | nominations, slot memory read data   ^ grants
+        v                                      |
+   +--------------------------+   +--------------------------+
+   | output slice x4          |   | local slice              |
+   |   output stage, column   |   |   output stage, column   |
+   |   output port            |   |   local port: ejection,  |
+   +--------------------------+   |   release, injection     |
+        |          ^              +--------------------------+
+    links out      | tokens            |        |        |
+               +------------+    ej_*, release_* |  management
+               | flush unit |--------------------+  unit (APB)
+               +------------+                       table commands
 
 Units
 -----
@@ -50,28 +54,40 @@ Units
 ====================  =========  ===============================================
 Unit                  Instances  Job
 ====================  =========  ===============================================
-``fa_input_port``     5          Slots of one input, arrival order, pending
+``fa_input_slice``    5          Input port, route unit and input stage of one
+                                 input
+``fa_input_port``     5          Slots of one input in two slot memory banks,
+                                 header sideband, arrival order, pending
                                  branches, credit return
+``fa_slot_mem``       10         One bank of slot memory in a
+                                 ``fakeregfile_64x64`` macro
 ``fa_route_unit``     5          Flit checks, branch rules, table lookup,
                                  management next hop, token absorption
 ``fa_route_table``    5          One table copy in a ``fakeram7_2048x39`` macro
                                  (through ``fa_sram_sp``)
-``fa_mc_alloc``       1          One slot per input and cycle, on all outputs
-                                 it can use
-``fa_crossbar``       1          Flit select per output, local output split
+``fa_alloc_in``       5          Input stage of the allocator: one nomination
+                                 per bank and cycle, departures
+``fa_output_slice``   4          Output stage and output port of one torus
+                                 output
+``fa_alloc_out``      4          Output stage of a torus output: grant and
+                                 crossbar column
 ``fa_output_port``    4          Credit counters, VC2 bubble mark and its
                                  handoff, token insertion, link register
-``fa_flush_unit``     1          Token flags, token emission, release, parity
-                                 flip
+``fa_local_slice``    1          Local output stage and local port
+``fa_alloc_local``    1          Output stage of the local output: grant and
+                                 crossbar column toward the ejection queue and
+                                 the management unit
 ``fa_local_port``     1          Injection checks, parity and hold, management
                                  slot write, ejection queue, release strobe
+``fa_flush_unit``     1          Token flags, token emission, release, parity
+                                 flip
 ``fa_mgmt``           1          APB, registers, remote requester, responder,
                                  error counters
 ====================  =========  ===============================================
 
 The management unit contains ``fa_mgmt_regs``, ``fa_mgmt_remote``,
-``fa_mgmt_responder`` and ``fa_mgmt_errors``. All units except the crossbar and
-the RAM wrapper have a bound assertion module (``fa_input_port_chk`` and its
+``fa_mgmt_responder`` and ``fa_mgmt_errors``. All units except the slices and
+the RAM wrappers have a bound assertion module (``fa_input_port_chk`` and its
 siblings), and all of these except the route table also have a bound module
 with the cover points of the test plan (``fa_input_port_cov`` and its
 siblings).
@@ -80,39 +96,55 @@ The hop
 -------
 
 A flit spends three cycles in the router, from the cycle it is valid at an
-input to the cycle it is valid at an output.
+input to the cycle it is valid at an output. The allocation is split over
+cycles 1 and 2. Its input stage ends at the slot memory's read address, and
+its output stage starts from the nomination registers and the slot memory's
+read data.
 
 =====  ===================================================================
 Cycle  Work
 =====  ===================================================================
-0      The input writes the flit into the lowest free slot of its VC at the
-       clock edge. If no older flit waits for routing, the flit bypasses the
-       arrival-order queue, and the route unit takes it, starts the macro
-       read and registers everything that does not need the entry.
+0      The input writes the flit into a free slot of its VC at the clock
+       edge, in the slot memory bank it chooses, and its header into the
+       slot's sideband. If no older flit waits for routing, the flit
+       bypasses the arrival-order queue, and the route unit takes it,
+       starts the macro read and registers everything that does not need
+       the entry.
 1      The route unit selects the entry from the macro word and masks it
-       with the legal outputs. The slot becomes routed, or is freed if the
-       flit was dropped or absorbed.
-2      The allocator selects slots, the crossbar moves them, and the output
-       ports load their link registers (the local output pushes into the
-       ejection queue). A slot with no branch left is freed.
+       with the legal outputs. The result is written into the slot state at
+       the edge and is also merged into the input stage's view, so the
+       input stage can nominate the slot in this cycle. Each bank nominates
+       at most one slot, and the nominated slots' words are read from the
+       slot memories at the edge.
+2      Each output stage grants one of the nominations that name its
+       output, the crossbar column moves the granted flit from its slot
+       memory's read port, and the output ports load their link registers
+       (the local output pushes into the ejection queue or the management
+       unit). Granted branches clear, and a slot with no branch left is
+       freed.
 3      The flit is valid on ``*_out_flit`` or ``ej_tdata``, and the freed
        slot's credit pulse is on ``*_in_credit``.
 =====  ===================================================================
 
+No path runs from a grant back to a nomination in the same cycle. A
+nomination's outcome reaches its input stage at the end of cycle 2, which is
+the end of the next nomination's cycle 1, so the input stage never nominates a
+slot in two cycles in a row.
+
 As an example, take tile (1, 1) of a 4 by 4 torus, where tree 0x2A7 has the
 entry 0x15 (east, north and local) in byte 3 of table word 0x4A9. A spike of
 that tree arrives on the west link on VC0 in cycle 0. It takes slot 0 of the
-VC0 pool, and the route unit reads macro word 0xA9 at once. In the same cycle
-the unit works out the rules for a flit from west on VC0. East (straight on)
-and north (an X to Y turn) are legal on VC0, since neither is a dateline link
-at (1, 1). Local is legal, and west would be a U-turn. In cycle 1 field 3 of
-the word is ANDed with that set, and slot 0 gets east, north and local as
-pending branches. In cycle 2 the three outputs each see one request, from the
-west input, and grant it. The input accepts one grant, say east, whose pick on
-VC0 is slot 0. Slot 0 also has eligible branches on north and local, which
-granted the same input, so it leaves on all three. The east and north VC0
-counters drop by one and slot 0 is freed. In cycle 3 the spike is on
-``east_out_flit``, ``north_out_flit`` and ``ej_tdata``, and
+VC0 pool, which is in bank 0, and the route unit reads macro word 0xA9 at
+once. In the same cycle the unit works out the rules for a flit from west on
+VC0. East (straight on) and north (an X to Y turn) are legal on VC0, since
+neither is a dateline link at (1, 1). Local is legal, and west would be a
+U-turn. In cycle 1 field 3 of the word is ANDed with that set, and slot 0 gets
+east, north and local as pending branches. Bank 0 of the west input nominates
+slot 0 with all three branches, because each has room, and reads word 0 of its
+slot memory. In cycle 2 east, north and local each see the west nomination
+alone and grant it, and the three columns take the flit from the bank 0 read
+port. The east and north VC0 counters drop by one and slot 0 is freed. In cycle
+3 the spike is on ``east_out_flit``, ``north_out_flit`` and ``ej_tdata``, and
 ``west_in_credit[0]`` pulses toward tile (0, 1).
 
 Slot pools
@@ -128,6 +160,24 @@ flits dropped at the route stage are freed by the route result itself. Unrouted
 slots wait in one queue of slot numbers per input, shared by the three VCs,
 which is how an input routes its flits in arrival order.
 
+The flits are kept in two slot memory banks per input. Bank 0 holds the even
+slots and bank 1 the odd slots of every pool, each bank in one
+``fakeregfile_64x64`` macro (one write port and one synchronous read port) at
+word ``slot / 2``. Only 12 of the 64 words are used, because the platform has
+no smaller 64-bit macro. An arriving flit takes the lowest free slot of its VC
+in the bank with fewer occupied slots, bank 0 on a tie, or in the other bank
+when that one has no free slot of the VC. The free vector is registered, so a
+slot being written is free and is never the slot being read, and the read port
+serves departures alone.
+
+Everything else about a slot stays in flops. Occupancy, the pending branches
+and their VCs are as before, and a header sideband holds the top 19 bits of the
+flit (type, parity and tree ID of a spike, or type and destination of a
+management flit), written with the flit. The route unit takes a queued flit's
+header from the sideband (P1), because a table write can hold the lookup past
+the arrival cycle. The flush unit sees each waiting spike's parity there, and
+the output stages tell a management request from a response by it.
+
 VC0 and VC1 keep no order among their slots. The allocator can pick any routed
 slot with a branch to an output, and a spike that waits for one output does not
 hold back the spikes behind it. VC2 must leave in arrival order. We still let a
@@ -140,10 +190,12 @@ route stage behind a waiting head (an undeliverable one, for example) frees its
 slot at once. A pointer FIFO would hold that slot until the head left.
 
 A freed slot becomes a registered credit pulse on ``*_in_credit`` in the next
-cycle. Two slots of one VC can be freed in one cycle (a departure and a
-route-stage drop), while the link carries one pulse per VC and cycle. A return
-counter per VC keeps the surplus and drains it (R2). Disabling a port clears
-its slots, its queue and its return counters without sending credits.
+cycle. Up to three slots of one VC can be freed in one cycle (a departure from
+each bank and a route-stage drop), while the link carries one pulse per VC and
+cycle. A return counter per VC keeps the surplus and drains it (R2). Disabling
+a port clears its slots, its queue, its nominations and its return counters
+without sending credits, and a departure in the cycle of the disable never
+reaches the return counter (P3).
 
 Routing and the route table
 ---------------------------
@@ -180,58 +232,71 @@ entry it uses before the first spike of that tree.
 Allocation
 ----------
 
-The allocator makes two output-first iterations per cycle over the pending
-branches of all 120 slots. A branch is eligible when its output VC has room, which means
-a credit of that VC at a torus output (and the VC2 rule below), a free ejection
-queue entry for a spike to the local output, and a free responder queue entry
-for a management request to the local output. A management response needs no
-room, because the management unit consumes it on arrival. An output that sends
-a flush token or a release marker in this cycle is eligible for nothing.
+A routed slot has a pending-branch mask. A branch has room when its own output
+VC has room: a credit of that VC at a torus output (and the VC2 rule below), a
+free ejection queue entry for a spike to the local output, and a free
+responder queue entry for a management request to the local output. A
+management response needs no room, because the management unit consumes it on
+arrival. Allocation is separable, input first, and pipelined over two cycles.
 
-Each output keeps a round-robin pointer over the inputs per VC and one over the
-VCs. An input requests an output on a VC when it has an eligible branch there.
-The output picks a VC among the requesting ones while each VC's input arbiter
-picks an input, and it grants the input of the chosen VC.
+The input stage of each input works in cycle 1 (``fa_alloc_in``, in the input
+slice). Its candidates are the routed slots with a pending branch that has
+room, including the slot routed in this cycle, except the slots it nominated
+in the previous cycle, whose outcome it does not know yet. Room here is read
+from the registered credit counters and queue counts, so it is a hint that may
+be one grant out of date. Bank 0 picks the first output with a candidate of
+its bank from the input's output pointer, then the first candidate slot with a
+branch there from that output's slot pointer. It nominates that slot with
+every branch that has room. Bank 1 does the same among its own slots, after
+removing the outputs bank 0 nominated, so the two nominations name disjoint
+outputs. On VC2 only the head is a candidate, so management keeps its order.
+Both nominations are registered, and their slots address the two slot memories.
 
-Beside this output stage, each input precomputes for all fifteen (output, VC)
-pairs the slot it would send. For VC0 and VC1 this is round robin over the
-slots with a branch there, with a slot pointer per input, output and VC. For
-VC2 it is the head. For each pick the allocator also works out on which other
-outputs that slot has an eligible branch, and on which VC. The picks depend
-only on slot state and pointers, so they stay off the grant path.
+The output stage of each output works in cycle 2 (``fa_alloc_out`` in the
+output slice, ``fa_alloc_local`` in the local slice). Among the nominations
+that name its output it keeps those that are live and whose branch has room
+now: the nomination register is valid, the input is enabled and the output is
+enabled, and the branch VC has a credit by the counter as it is in this cycle
+(with the VC2 mark rule), or the queue has an entry. It then picks a VC by
+round robin and an input of that VC by round robin, one pointer per VC (S5),
+and grants it. A flush token or release marker ready for the output takes it
+first, and the output grants nothing in that cycle. The granted flit comes
+from the bank's read port through the output's column, which has ten sources,
+two banks of five inputs. A slot leaves on every output that granted it in the
+same cycle, on its branch VC, and the granted branches clear at the edge.
 
-An input granted by several outputs accepts one with its own round-robin
-pointer, and the accepted pair selects one of the fifteen picks through an
-AND-OR tree. That slot leaves on the accepted output and on each other output
-that granted the input where the slot's branch is eligible, always on the
-slot's branch VC, which can differ from the VC the output granted (R1).
+The input stage learns the grants at the end of cycle 2 and moves its
+pointers. On a grant, the output pointer moves past the first granted output,
+and the slot pointer of each granted output moves past the slot. On a miss,
+the output pointer is set to the first output of the nomination, so that
+output is tried first again, and the slot pointers stay. A slot whose branches
+were not all granted is a candidate again from the cycle after, so a blocked
+branch never holds its siblings or the other slots of its input.
 
-Outputs that no slot uses after the first iteration then grant again, this
-time among the inputs that got no first-iteration grant, and those inputs
-accept one with the same arbiters. The second iteration's arbiters see only
-requests from inputs without a first grant, so they run while the first
-iteration's inputs accept, and an output used in the first iteration drops its
-second grant. As in iSLIP, output and accept pointers move only for
-first-iteration matches, while a slot pointer moves whenever its pair sends.
-The single pass lost most idle output cycles to grants declined by an input
-that accepted another output, and the local input, which only competes on VC0,
-was starved at east and west. The second iteration recovers those cycles.
+A nominated branch keeps counting as waiting for its output channel until the
+output stage grants it, because its pending bit clears only on the grant. The
+flush unit therefore sees a nominated spike exactly like any other waiting
+spike, and a token never overtakes it. A port disable in the cycle after a
+nomination stops the grant, since the output stage sees the disable at once,
+and the disable also clears the input's nomination registers (P3).
 
-The crossbar is an AND-OR select of the five selected flits per output. At the
-local output it sends spikes to the ejection queue and all other types to the
-management unit.
+Now suppose a spike in slot 3 of the west VC0 pool (bank 1) has branches east,
+north and local while east has no VC0 credit. East has no room, so the input
+stage leaves it out of the nomination, and if bank 1 picks slot 3 it nominates
+it for north and local. North and local grant it in the next cycle, and the
+slot is left with its east branch and stays occupied, holding one upstream
+credit, while the other slots of the west input go on competing. When a VC0
+credit returns to east, the branch is nominated alone, leaves and frees slot 3,
+whose credit goes upstream. While it waits, the branch counts as a spike of its
+parity waiting for the east VC0 channel, and the east token of that step cannot
+pass it. If east is disabled instead, the branch is removed and counted
+(``DISABLED_BRANCH``), and the slot is freed.
 
-Now suppose a spike in slot 3 of the west VC0 pool has branches east, north and
-local while east has no VC0 credit. East is not eligible, and the west input
-does not request it. North and local grant the west input, which accepts north,
-and if slot 3 is the north pick it leaves on north and local together. Slot 3
-is left with its east branch and stays occupied, holding one upstream credit,
-while the other slots of the west input go on competing for north and local.
-When a VC0 credit returns to east, the branch requests, leaves alone and frees
-slot 3, whose credit goes upstream. While it waits, the branch counts as a
-spike of its parity waiting for the east VC0 channel, and the east token of
-that step cannot pass it. If east is disabled instead, the branch is removed
-and counted (``DISABLED_BRANCH``), and the slot is freed.
+With one nomination per input, the cycle model of "Throughput" in the interface
+specification left east at 73% busy on one seed under the saturation load,
+close to the 70% target. Two banks keep every output above 90% in that model,
+at the cost of a second macro and a second read port per input, a ten-source
+column per output and a second slot to free per input and cycle.
 
 Output ports and credits
 ------------------------
@@ -242,7 +307,7 @@ at zero while it is disabled. A send and a credit pulse in one cycle cancel. A
 pulse that would lift a counter above its initial value is dropped together
 with its bubble bit and counted. The link register takes a flush token ahead of
 a crossbar flit. The port builds the token from the VC and parity given by the
-flush unit, and the allocator has already kept the crossbar off that output.
+flush unit, and the output stage grants no flit to that output in that cycle.
 
 The credit loop of a die link shows why eight slots sustain full rate. Tile A
 sends a flit east on VC0 in its allocation cycle c, and its counter drops at
@@ -261,7 +326,7 @@ Critical bubble on VC2
 
 Each output port also holds the mark defined under "Critical bubble on VC2" in
 the interface specification, loaded on dateline outputs when the port is
-enabled. The port tells the allocator whether it has a VC2 credit, whether it
+enabled. The port tells the input and output stages whether it has a VC2 credit, whether it
 has one for an entering flit (not the mark and not a credit promised to a
 request it serves), and whether the mark is its last VC2 credit. A VC2 flit
 continuing straight on, from a torus input to the opposite output, needs any
@@ -269,14 +334,16 @@ VC2 credit. Any other VC2 flit toward a torus output, from the local input or
 turning from X into Y, needs a credit for an entering flit.
 
 When a straight flit takes the last credit from an output that holds the mark,
-the output drops the mark and the allocator flags the selection to the input.
+the output drops the mark and its output stage flags the grant to the input.
 The input returns the credit of the freed VC2 slot with ``*_in_bubble`` set,
 and the upstream output that counts it takes the mark. The bubble moves one hop
 against the flow each time a flit uses it.
 
 In an idle ring no straight flit comes, and with one initial credit the output
-that holds the mark has no other VC2 credit. The allocator therefore also tells
-each output whether a VC2 head waits to enter there (``enter_wait``). An output
+that holds the mark has no other VC2 credit. Each output stage therefore also
+tells its port whether a VC2 head waits to enter there (``enter_wait``). The
+inputs report their VC2 head's pending branches before any room check, because
+a head whose only room is the mark is never nominated (P4). An output
 that holds the mark as its only VC2 credit and sees ``enter_wait`` asks its
 upstream neighbour for the mark. Three registers per output run the handoff:
 
@@ -412,11 +479,12 @@ counters stay at zero, and synthesis removes that logic. Only the count of a
 flit arriving at a disabled input stays, so a valid on an absent port's pins
 is still counted (``DEAD_CHANNEL``). ``SlotsPerVc`` sizes
 the pools of ``fa_input_port``, the slot vectors of ``fa_slot_if`` and
-``fa_route_if``, the allocator's picks and the local port's initial credit
-counts, and each unit derives its slot widths from it. The package constants
-of the same names keep the shipped values for the testbenches. The allocator
-widens its arbiter vectors to at least the port count, because with 2 slots per
-VC the 4 spike slots would be narrower than the 5-port pointer masks.
+``fa_route_if``, the input stage's slot vectors and the local port's initial
+credit counts, and each unit derives its slot widths from it. It must be even,
+because the two banks split every pool. The package constants of the same
+names keep the shipped values for the testbenches. ``fa_slot_mem`` places the
+macro for the shipped pool size and is a behavioural array of the same timing
+for any other.
 
 ``TableDepth`` goes through ``fa_route_unit`` to ``RamDepth`` of
 ``fa_route_table`` and ``Depth`` of ``fa_sram_sp``. At 2,048 words the wrapper
@@ -436,7 +504,21 @@ Implementation
 --------------
 
 ``make synth`` synthesizes the router on the ASAP7 platform of the OpenROAD
-flow, with the five table macros, and times it at the slow corner. The
-constraints set a 2.5 ns clock with 50 ps of uncertainty and 500 ps maximum
-input and output delays. The allocation cycle is the path at risk (R8). The
-README gives the figures that ``make synth`` measured.
+flow, with the five table macros and the ten slot memory macros, and times it
+at the slow corner. The constraints set a 2.5 ns clock with 50 ps of
+uncertainty and 500 ps maximum input and output delays. The README gives the
+figures that ``make synth`` measured.
+
+The slices are also the blocks of the layout. Cycle 1 starts at the table
+macro's clock-to-output (0.22 ns) and ends at the slot memory's read address,
+all inside an input slice, through the entry select, the branch mask, the two
+bank choices and the address setup. Cycle 2 starts at the nomination registers
+and the slot memories' clock-to-output (0.22 ns) in the input slices and ends
+inside an output slice, through the output arbiter, the ten-source column and
+the link register, or, for the departures, back in the input slice's slot
+state. The credit counters and queue counts that the input stages read as room
+are registers of the output and local slices. Every path that crosses a slice
+boundary therefore starts at a register or a macro output, which keeps the
+port budgets of each block simple. The synthesis with the slice hierarchy kept
+must leave at least 0.25 ns of slack at the slow corner, as well as the flat
+synthesis none negative.

@@ -63,11 +63,11 @@ results-reset:
 # Lint: Verilator -Wall and slang on the shipped build, with its checkers
 lint:
 	@mkdir -p $(BUILD)/lint
-	@if $(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(CHK_F) syn/fakeram7_2048x39.v --top-module fa_router \
+	@if $(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(CHK_F) syn/fakeram7_2048x39.v syn/fakeregfile_64x64.v --top-module fa_router \
 	      > $(BUILD)/lint/verilator.log 2>&1; then \
 	   echo "PASS lint-verilator" | tee -a $(RESULTS); \
 	 else cat $(BUILD)/lint/verilator.log; echo "FAIL lint-verilator" | tee -a $(RESULTS); fi
-	@if $(SLANG) -f $(RTL_F) -f $(CHK_F) syn/fakeram7_2048x39.v --top fa_router \
+	@if $(SLANG) -f $(RTL_F) -f $(CHK_F) syn/fakeram7_2048x39.v syn/fakeregfile_64x64.v --top fa_router \
 	      > $(BUILD)/lint/slang.log 2>&1 && ! grep -q "warning:" $(BUILD)/lint/slang.log; then \
 	   echo "PASS lint-slang" | tee -a $(RESULTS); \
 	 else cat $(BUILD)/lint/slang.log; echo "FAIL lint-slang" | tee -a $(RESULTS); fi
@@ -146,7 +146,7 @@ synth:
 	  WORK_HOME=$(abspath $(BUILD)/syn) NUM_CORES=$(JOBS) synth
 	FA_SYN_RESULTS=$(SYN_RESULTS) FA_SDC=$(abspath syn/constraint.sdc) \
 	  FA_WC_LIBS="$$(ls $(ASAP7_LIB)/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_2*.lib.gz \
-	    $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(ASAP7_LIB)/fakeram7_2048x39.lib)" \
+	    $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(ASAP7_LIB)/fakeram7_2048x39.lib $(ASAP7_LIB)/fakeregfile_64x64.lib)" \
 	  sta -no_init -exit syn/timing.tcl 2>&1 | grep -v "Warning 1212" | tee $(BUILD)/syn/timing.rpt
 	@grep -A3 "Chip area for module" $(BUILD)/syn/reports/asap7/fa_router/base/synth_stat.txt | head -3
 	@grep -E "^ +[0-9]+ +[0-9.E+]+ cells" $(BUILD)/syn/reports/asap7/fa_router/base/synth_stat.txt | head -1
@@ -183,7 +183,7 @@ pnr-budgets:
 	  SYNTH_MINIMUM_KEEP_SIZE=0 synth
 	FA_NETLIST=$(HIER_RESULTS)/1_2_yosys.v FA_SDC=$(abspath syn/constraint.sdc) \
 	  FA_WC_LIBS="$$(ls $(ASAP7_LIB)/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_2*.lib.gz \
-	    $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(ASAP7_LIB)/fakeram7_2048x39.lib)" \
+	    $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(ASAP7_LIB)/fakeram7_2048x39.lib $(ASAP7_LIB)/fakeregfile_64x64.lib)" \
 	  sta -no_init -exit syn/pnr/budgets.tcl 2>&1 | grep -v "Warning 1212" | tee $(BUILD)/syn-hier/budgets.rpt
 
 # Netlist checks on the make synth netlist (outside CI): one router test with the
@@ -211,7 +211,7 @@ gatesim-router: gate-netlist
 
 gatesim-reset: gate-netlist
 	@iverilog -g2012 -o $(BUILD)/gate/tb_gate_reset $(ASAP7_CELLS) $(GATE_NETLIST) \
-	  dv/models/fakeram7_2048x39.sv dv/tb/gate/tb_gate_reset.sv > $(BUILD)/gate/build_reset.log 2>&1 \
+	  dv/models/fakeram7_2048x39.sv dv/models/fakeregfile_64x64.sv dv/tb/gate/tb_gate_reset.sv > $(BUILD)/gate/build_reset.log 2>&1 \
 	  || { tail -40 $(BUILD)/gate/build_reset.log; echo "FAIL gatesim-reset: build"; exit 1; }
 	@vvp -n $(BUILD)/gate/tb_gate_reset > $(BUILD)/gate/reset.log 2>&1; \
 	 if grep -q "^TEST PASSED: gate_reset" $(BUILD)/gate/reset.log && ! grep -q "^TEST FAILED" $(BUILD)/gate/reset.log; \

@@ -12,7 +12,7 @@ report_tns
 report_checks -path_delay max -format full_clock_expanded -fields {fanout} -digits 3
 
 # Worst path ending in each unit
-foreach unit {u_mc_alloc g_input g_output u_flush_unit u_local_port u_mgmt g_input[0].u_route_unit} {
+foreach unit {g_input g_output u_local_slice u_flush_unit u_mgmt} {
   set pins [get_pins -hierarchical -quiet "${unit}*/D"]
   if {[llength $pins] == 0} {
     puts "unit $unit: no register endpoints"

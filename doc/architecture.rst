@@ -128,8 +128,10 @@ Cycle  Work
 
 No path runs from a grant back to a nomination in the same cycle. A
 nomination's outcome reaches its input stage at the end of cycle 2, which is
-the end of the next nomination's cycle 1, so the input stage never nominates a
-slot in two cycles in a row.
+the end of the next nomination's cycle 1, so an input stage may nominate a slot
+again before it knows whether the slot's last nomination was granted. Each
+output stage therefore remembers the slot it granted in the previous cycle and
+ignores a nomination of that slot.
 
 As an example, take tile (1, 1) of a 4 by 4 torus, where tree 0x2A7 has the
 entry 0x15 (east, north and local) in byte 3 of table word 0x4A9. A spike of
@@ -190,9 +192,11 @@ route stage behind a waiting head (an undeliverable one, for example) frees its
 slot at once. A pointer FIFO would hold that slot until the head left.
 
 A freed slot becomes a registered credit pulse on ``*_in_credit`` in the next
-cycle. Up to three slots of one VC can be freed in one cycle (a departure from
-each bank and a route-stage drop), while the link carries one pulse per VC and
-cycle. A return counter per VC keeps the surplus and drains it (R2). Disabling
+cycle. Several slots of one VC can be freed in one cycle (a departure from each
+bank and a route-stage drop, or every slot whose last branch goes to an output
+being disabled), while the link carries one pulse per VC and cycle. A return
+counter per VC, wide enough for the whole pool, keeps the surplus and drains it
+(R2, P9). Disabling
 a port clears its slots, its queue, its nominations and its return counters
 without sending credits, and a departure in the cycle of the disable never
 reaches the return counter (P3).
@@ -241,16 +245,23 @@ arrival. Allocation is separable, input first, and pipelined over two cycles.
 
 The input stage of each input works in cycle 1 (``fa_alloc_in``, in the input
 slice). Its candidates are the routed slots with a pending branch that has
-room, including the slot routed in this cycle, except the slots it nominated
-in the previous cycle, whose outcome it does not know yet. Room here is read
-from the registered credit counters and queue counts, so it is a hint that may
-be one grant out of date. Bank 0 picks the first output with a candidate of
-its bank from the input's output pointer, then the first candidate slot with a
-branch there from that output's slot pointer. It nominates that slot with
-every branch that has room. Bank 1 does the same among its own slots, after
-removing the outputs bank 0 nominated, so the two nominations name disjoint
-outputs. On VC2 only the head is a candidate, so management keeps its order.
-Both nominations are registered, and their slots address the two slot memories.
+room, including the slot routed in this cycle. Room here is read from the
+registered credit counters and queue counts, so it is a hint that may be one
+grant out of date. The bank that goes first picks the first output with a
+candidate of its bank from its output pointer, then the first candidate slot
+with a branch there from that output's slot pointer. It nominates that slot
+with every branch that has room. The other bank does the same among its own
+slots, after removing the outputs the first bank nominated, so the two
+nominations name disjoint outputs. On VC2 only the head is a candidate, so
+management keeps its order. Both nominations are registered, and their slots
+address the two slot memories.
+
+Which bank goes first is a register of the input stage. The second bank's
+outputs that the first bank took are kept with the nomination, and when the
+first bank is granted one of them, the order swaps for the nominations that
+follow. A bank kept off a busy output by the other one thus gets it first after
+the other bank has been served there, and neither bank can hold the other off
+an output for longer than one grant (P7).
 
 The output stage of each output works in cycle 2 (``fa_alloc_out`` in the
 output slice, ``fa_alloc_local`` in the local slice). Among the nominations
@@ -265,13 +276,21 @@ from the bank's read port through the output's column, which has ten sources,
 two banks of five inputs. A slot leaves on every output that granted it in the
 same cycle, on its branch VC, and the granted branches clear at the edge.
 
-The input stage learns the grants at the end of cycle 2 and moves its
-pointers. On a grant, the output pointer moves past the first granted output,
-and the slot pointer of each granted output moves past the slot. On a miss,
-the output pointer is set to the first output of the nomination, so that
-output is tried first again, and the slot pointers stay. A slot whose branches
-were not all granted is a candidate again from the cycle after, so a blocked
-branch never holds its siblings or the other slots of its input.
+The input stage learns the grants at the end of cycle 2 and moves each bank's
+pointers. On a grant, the bank's output pointer moves past the first granted
+output, and the bank's slot pointer of each granted output moves past the
+slot. On a miss, the output pointer is set to the first output of the
+nomination, so that output is tried first again, and the slot pointers stay. A
+blocked branch never holds its siblings or the other slots of its input.
+
+A slot stays a candidate while its outcome is unknown, so an input with a
+single candidate for an output asks for it in every cycle. An output stage
+ignores a nomination of the slot it granted in the previous cycle, because that
+nomination was made before the grant cleared the branch. An earlier form of
+the plan kept a nominated slot out of the next cycle's candidates instead. An
+input with one candidate then asked only every other cycle, and two inputs
+asking in every cycle could lock the output's round robin into a pattern that
+never reached it (P6).
 
 A nominated branch keeps counting as waiting for its output channel until the
 output stage grants it, because its pending bit clears only on the grant. The
@@ -310,15 +329,15 @@ a crossbar flit. The port builds the token from the VC and parity given by the
 flush unit, and the output stage grants no flit to that output in that cycle.
 
 The credit loop of a die link shows why eight slots sustain full rate. Tile A
-sends a flit east on VC0 in its allocation cycle c, and its counter drops at
+grants a flit east on VC0 in its cycle 2, call it c, and its counter drops at
 that edge. The flit is on the link in c+1, which is cycle 0 at tile B. B routes
-it in c+2, sends it on in c+3 if nothing is in the way, and frees the slot. The
-pulse is on B's ``west_in_credit[0]`` in c+4, A counts it at the end of c+4 and
-can spend it in c+5. A credit is out for five cycles, and five credits would
-keep an idle path busy. With eight, each flit can spend three more cycles in
-the round trip before the link slows down, for instance a lost allocation at B,
-a wait behind older flits at B's route stage or a table write that holds B's
-lookups for two cycles. A receiver holds at most as many flits of a VC as the
+and nominates it in c+2, grants it in c+3 if nothing is in the way, and frees
+the slot. The pulse is on B's ``west_in_credit[0]`` in c+4, and A counts it at
+the end of c+4. A's input stages read the counter as room in c+5, so the credit
+is granted again in c+6 at the earliest. A credit is out for six cycles, and six
+credits would keep an idle path busy. With eight, each flit can spend two more
+cycles in the round trip before the link slows down, for instance a lost grant
+at B or a table write that holds B's lookups for two cycles (P8). A receiver holds at most as many flits of a VC as the
 sender has credits, which is why eight credits need eight slots.
 
 Critical bubble on VC2

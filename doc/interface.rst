@@ -195,14 +195,15 @@ holds one credit counter per VC. A flit may be sent on VC v only while that
 counter is above zero, and sending decrements it. The receiver returns one
 credit on ``*_in_credit[v]`` for every flit of VC v that it took into a slot,
 when that slot is freed. At most one credit per VC is returned per cycle, and a
-credit pulse seen by the sender in cycle k can be spent from cycle k+1.
+credit pulse seen by the sender in cycle k is counted at the end of cycle k, and
+a flit that waited for it is on the link from cycle k+3.
 
 Each output port loads its three counters with the port's programmed initial
 credits (1 to 8, the same for all three VCs) when the port is enabled. The
 receiving input has 8 slots per VC, so the value must not exceed the free slots
-of the neighbour. The round trip on a die link (send, slot write, route,
-departure, credit register, counter update) is five cycles, so 8 credits keep a
-link busy every cycle. Longer links need the same 8 credits and lose rate in
+of the neighbour. The round trip on a die link (send, slot write, route and
+nomination, grant, credit register, counter update, room seen by the input
+stages) is six cycles, so 8 credits keep a link busy every cycle. Longer links need the same 8 credits and lose rate in
 proportion (rate is about credits / round trip).
 
 A credit that would raise a counter above the initial credits is ignored and

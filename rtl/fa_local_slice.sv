@@ -31,7 +31,9 @@ module fa_local_slice
     output err_inc_t                             err
 );
 
-  fa_alloc_local u_alloc_local (
+  fa_alloc_local #(
+      .SlotsPerVc(SlotsPerVc)
+  ) u_alloc_local (
       .clk  (clk),
       .rst_n(rst_n),
       .nom  (nom),

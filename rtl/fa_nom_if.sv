@@ -2,12 +2,19 @@
 // memory bank, with their flits. The two nominations of a cycle name disjoint
 // sets of outputs, so an output sees at most one nomination per input.
 
-interface fa_nom_if;
+interface fa_nom_if #(
+    parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc
+);
   import fa_pkg::*;
+
+  // verilator lint_off VARHIDDEN
+  localparam int unsigned SlotWidth = $clog2(NumVcs * SlotsPerVc);
+  // verilator lint_on VARHIDDEN
 
   // Registered nominations, driven by the input stage. Valid is already cleared
   // while the input is disabled.
   logic [NumBanks-1:0]                             valid;
+  logic [NumBanks-1:0][SlotWidth-1:0]              slot;
   logic [NumBanks-1:0][NumPorts-1:0]               branch;
   logic [NumBanks-1:0][NumTorus-1:0][VcWidth-1:0]  vc;
   logic [NumBanks-1:0][ VcWidth-1:0]               pool;
@@ -20,6 +27,7 @@ interface fa_nom_if;
 
   modport stage(
       output valid,
+      output slot,
       output branch,
       output vc,
       output pool,
@@ -30,6 +38,7 @@ interface fa_nom_if;
 
   modport alloc(
       input valid,
+      input slot,
       input branch,
       input vc,
       input pool,

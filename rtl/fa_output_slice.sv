@@ -5,7 +5,10 @@
 module fa_output_slice
   import fa_pkg::*;
 #(
-    parameter int unsigned PortId = 0
+    parameter int unsigned PortId = 0,
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc
+    // verilator lint_on VARHIDDEN
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -20,7 +23,8 @@ module fa_output_slice
 );
 
   fa_alloc_out #(
-      .PortId(PortId)
+      .PortId    (PortId),
+      .SlotsPerVc(SlotsPerVc)
   ) u_alloc_out (
       .clk  (clk),
       .rst_n(rst_n),

@@ -110,7 +110,7 @@ module fa_router
   fa_link_if link_out[NumTorus] ();
   fa_flush_src_if flush_src[NumPorts] ();
   fa_table_if table_port[NumPorts] ();
-  fa_nom_if nom[NumPorts] ();
+  fa_nom_if #(.SlotsPerVc(SlotsPerVc)) nom[NumPorts] ();
   fa_grant_if grant[NumPorts] ();
   fa_out_if out[NumTorus] ();
   fa_tok_if tok ();
@@ -193,7 +193,8 @@ module fa_router
     localparam int unsigned Upstream = int'(opposite_port(PortWidth'(port)));
 
     fa_output_slice #(
-        .PortId(port)
+        .PortId    (port),
+        .SlotsPerVc(SlotsPerVc)
     ) u_output_slice (
         .clk  (clk),
         .rst_n(rst_n),

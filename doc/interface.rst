@@ -432,21 +432,30 @@ credit, the peers return each credit 3 cycles after its flit, and the core
 takes an ejected spike in every cycle.
 
 The two-stage allocator, with an input stage in cycle 1 and an output stage in
-cycle 2, was sized with a cycle model of the hop before its RTL was written.
-In the input stage each input nominates a slot together with those of its
-branches that have room by the registered credit counters. In the output stage
-each output grants one nomination after checking the credit of the branch's
-VC as it is now. The outcome of a nomination is known one cycle later, so a
-slot nominated in one cycle is not a candidate in the next. The model runs the
-saturation load with 500 cycles of warm-up and 2,500 measured cycles, and
-busy is the share of measured cycles in which an output sends a flit. We take
-one nomination per input only if every output reaches 75% on all three seeds.
-Otherwise each input's slots are split into two banks, each of which nominates
-one slot per cycle, toward outputs the other bank did not nominate. One
-nomination leaves east at 73.0% on seed 1, so the allocator uses two banks,
-which keep every output at 90.0% or more. The figures below were measured by
-``make alloc-model``. The last form lets the input stage see the outcome in
-the cycle of the grant and shows what the delay costs.
+cycle 2, was sized with a cycle model of the hop before its RTL was written
+(``dv/ref/fa_alloc_model.c``). In the input stage each input nominates a slot
+together with those of its branches that have room by the registered credit
+counters. In the output stage each output grants one nomination after checking
+the credit of the branch's VC as it is now. The outcome of a nomination is
+known one cycle later. The model runs the saturation load with 500 cycles of
+warm-up and 2,500 measured cycles, and busy is the share of measured cycles in
+which an output sends a flit. We take one nomination per input only if every
+output reaches 75% on all three seeds. Otherwise each input's slots are split
+into two banks, each of which nominates one slot per cycle, toward outputs the
+other bank did not nominate.
+
+The first three forms below keep a nominated slot out of the next cycle's
+candidates. One nomination leaves east at 74.96% on seed 1, just short of the
+rule, so the allocator uses two banks. The design review then found that this
+exclusion and a fixed bank order can starve an input or a bank (cases P6 and
+P7 of the design review). The shipped rules, in the last form, let a slot stay
+a candidate while an output ignores the slot it granted in the previous cycle,
+and swap the bank order as the rules below say. They cost two banks about
+seven points, and they leave one nomination near 62%, because a repeated
+nomination of a just-granted slot wastes its input's cycle. With these rules
+every output stays at 82.8% or more. The figures below were measured by
+``make alloc-model``. The form with the outcome at once lets the input stage
+see the outcome in the cycle of the grant and shows what the delay costs.
 
 .. list-table::
    :header-rows: 1
@@ -461,25 +470,25 @@ the cycle of the grant and shows what the delay costs.
      - Local
    * - One nomination
      - 1
-     - 73.0%
-     - 78.2%
-     - 78.4%
-     - 80.0%
-     - 84.3%
+     - 75.0%
+     - 77.8%
+     - 77.5%
+     - 81.9%
+     - 84.0%
    * - One nomination
      - 2
-     - 75.8%
-     - 76.8%
-     - 79.6%
-     - 79.1%
-     - 84.3%
+     - 76.4%
+     - 77.4%
+     - 80.7%
+     - 79.8%
+     - 81.3%
    * - One nomination
      - 3
-     - 77.0%
-     - 76.6%
-     - 78.0%
-     - 79.0%
-     - 82.0%
+     - 75.2%
+     - 78.2%
+     - 79.8%
+     - 79.7%
+     - 82.7%
    * - Two banks
      - 1
      - 91.1%
@@ -522,39 +531,84 @@ the cycle of the grant and shows what the delay costs.
      - 76.9%
      - 79.0%
      - 84.5%
+   * - One nomination, P6 and P7
+     - 1
+     - 63.9%
+     - 61.3%
+     - 63.3%
+     - 62.5%
+     - 63.7%
+   * - One nomination, P6 and P7
+     - 2
+     - 62.8%
+     - 62.4%
+     - 62.8%
+     - 63.7%
+     - 64.2%
+   * - One nomination, P6 and P7
+     - 3
+     - 62.9%
+     - 62.5%
+     - 63.8%
+     - 65.8%
+     - 60.1%
+   * - Two banks, P6 and P7
+     - 1
+     - 86.0%
+     - 86.3%
+     - 90.9%
+     - 94.6%
+     - 96.5%
+   * - Two banks, P6 and P7
+     - 2
+     - 85.6%
+     - 88.6%
+     - 94.6%
+     - 92.4%
+     - 96.2%
+   * - Two banks, P6 and P7
+     - 3
+     - 82.8%
+     - 86.3%
+     - 92.4%
+     - 93.8%
+     - 97.1%
 
-The decision was taken on these 2,500-cycle figures. Over 200,000 measured
-cycles (``make alloc-model ALLOC_WINDOW=200000``) one nomination averages 76.3%
-to 76.5% at east on the three seeds, so it misses the rule on the shorter run
-and clears it on average by little more than a point. On that run two banks
-stay at 91.8% or more on every output. Knowing the outcome at once moves no
-output of one nomination by more than about two points there (east and west
-lose about one, local gains two). The single nomination per input, not the
-delay, is what limits it.
+An earlier run of the model left the second bank's nomination record
+uninitialised in the one-nomination form, and a stale slot number from it was
+sometimes kept out of the candidates. It gave east 73.0% on seed 1. The figures
+above are from the corrected model. Over 200,000 measured cycles
+(``make alloc-model ALLOC_WINDOW=200000``) one nomination with the exclusion
+clears 75% by about one point, and two banks with the shipped rules stay at
+85.5% or more.
 
-The model uses the rules below, and the two-stage RTL is to be written to them:
+The shipped rules, which the RTL follows, are:
 
 * Bank 0 holds the even slots of every pool and bank 1 the odd ones. A flit
   is written into the lowest free slot of its VC in the bank with fewer
   occupied slots (bank 0 on a tie), or in the other bank if that one has no
   free slot of its VC.
-* A candidate is an occupied slot that is routed, or routed in this cycle,
-  that was not nominated in the previous cycle, and that has a pending branch
-  whose VC has room by the registered counters.
-* Bank 0 nominates first. It takes the first output with a candidate from its
-  output pointer, then the first candidate for that output from its slot
-  pointer for that output, and nominates that slot with all its candidate
-  branches. Bank 1 does the same without the outputs that bank 0 nominated.
-* An output picks a VC among the nominations whose branch VC has a credit (an
-  ejection queue entry at the local output), round robin, then an input of
-  that VC, round robin, and moves both pointers past the grant.
+* A candidate is an occupied slot that is routed, or routed in this cycle, and
+  that has a pending branch whose VC has room by the registered counters.
+* The first bank takes the first output with a candidate from its output
+  pointer, then the first candidate for that output from its slot pointer for
+  that output, and nominates that slot with all its candidate branches. The
+  second bank does the same without the outputs that the first bank
+  nominated. After reset bank 0 goes first. When the first bank is granted an
+  output that it took from a candidate of the second bank, the second bank
+  goes first from then on.
+* An output ignores a nomination of the slot it granted in the previous cycle.
+  Among the other nominations whose branch VC has room now (a credit, with the
+  VC2 mark rule, or a queue entry at the local output), it picks a VC round
+  robin, then an input of that VC round robin, and moves both pointers past the
+  grant. A flush token or release marker for the output takes it first.
 * In the cycle after the nomination, a grant moves the bank's output pointer
-  past the first granted output and the slot pointer of each granted output
-  past the slot. A miss puts the output pointer on the first nominated output,
-  so that output is tried first again, and leaves the slot pointers.
+  past the first granted output and the bank's slot pointer of each granted
+  output past the slot. A miss puts the output pointer on the first nominated
+  output, so that output is tried first again, and leaves the slot pointers.
 * The slot leaves on every output that granted it in that cycle, and it is
-  freed with its last branch. Two slots of one VC freed in one cycle return
-  their credits one per cycle.
+  freed with its last branch. Slots of one VC freed in one cycle return their
+  credits one per cycle.
 
 The model places the router at tile (1, 1) of a 4 by 4 torus, where no link is
 a dateline, so a spike keeps its VC straight on and takes VC0 after a turn. A
@@ -569,10 +623,11 @@ Spikes of one step have no order among themselves. The testbench compares
 deliveries as a multiset per step. Management flits keep their order between
 any source and destination. The guarantees that hold under contention are:
 
-* Each input sends one slot per cycle. A multicast slot leaves on every output
-  that was granted to its input in that cycle and on which its own VC has room,
-  and its other branches wait. A blocked branch never holds its siblings or the
-  other slots of its input.
+* Each input sends up to two slots per cycle, one from each slot memory bank,
+  on disjoint outputs. A multicast slot leaves on every output that granted its
+  nomination in that cycle, always on its own branch VC, and its other branches
+  wait. A blocked branch never holds its siblings or the other slots of its
+  input.
 * Every output serves its requesting inputs round robin, with a pointer per VC
   and round robin between the VCs that request. A requesting input is served
   within a bounded number of cycles while its output keeps receiving credits.
@@ -1030,15 +1085,17 @@ Conflicts
      - VC0 leaves first
    * - The release marker and a spike for the local output in one cycle
      - The marker enters the queue, the spike waits
-   * - Two slots of one VC freed in one cycle (route-stage drop or token, and a
-       departure)
-     - Both credits are returned, one per cycle
+   * - Several slots of one VC freed in one cycle (route-stage drop or token,
+       a departure from each bank, or the disable of an output that was the
+       last branch of several slots)
+     - Every credit is returned, one per cycle
    * - A credit pulse and a send on one VC in one cycle
      - Both take effect
    * - Two inputs requesting one output
      - One is granted, round robin
-   * - A multicast slot and another slot of its input
-     - One slot per input per cycle. The other slot waits
+   * - A multicast slot and other slots of its input
+     - Up to two slots per input per cycle, one per bank, on disjoint outputs.
+       The others wait
    * - A table write and the lookup of the same entry
      - The lookup sees the old or the new entry whole
    * - APB and a remote request on the register block in one cycle

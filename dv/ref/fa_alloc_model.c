@@ -31,6 +31,10 @@ struct form {
     const char *name;
     int banks;
     int ideal;
+    /* Rules of design review P6 and P7: a nominated slot stays a candidate and
+     * an output ignores the slot it granted last cycle, and the first bank swaps
+     * when it is granted an output it took from the other bank */
+    int review;
 };
 
 struct slot {
@@ -45,6 +49,8 @@ struct nomination {
     int valid;
     int slot;
     unsigned outputs;
+    int first;
+    unsigned blocked;
 };
 
 struct input {
@@ -55,6 +61,7 @@ struct input {
     int arrival;
     int arrival_vc;
     int arrival_out;
+    int first_bank;
     int output_pointer[MAX_BANKS];
     int slot_pointer[MAX_BANKS][PORTS];
     struct nomination nominated[MAX_BANKS];
@@ -69,6 +76,8 @@ struct output {
     int input_pointer[VCS];
     int ejecting;
     long busy;
+    int last_input;
+    int last_slot;
 };
 
 struct grant {
@@ -158,6 +167,8 @@ static void output_stage(struct sim *sim, struct grant grants[PORTS])
 
                 if (!nom->valid || !(nom->outputs & (1u << o)))
                     continue;
+                if (sim->form->review && out->last_input == i && out->last_slot == nom->slot)
+                    continue;
                 vc = sim->in[i].slot[nom->slot].out_vc[o];
                 if (has_room(out, o, vc)) {
                     request[vc][i] = 1;
@@ -166,6 +177,7 @@ static void output_stage(struct sim *sim, struct grant grants[PORTS])
             }
         }
 
+        out->last_input = -1;
         for (int k = 0; k < VCS && grants[o].input < 0; k++) {
             int vc = (out->vc_pointer + k) % VCS;
 
@@ -176,6 +188,8 @@ static void output_stage(struct sim *sim, struct grant grants[PORTS])
                     continue;
                 grants[o].input = i;
                 grants[o].bank = bank_at[i];
+                out->last_input = i;
+                out->last_slot = sim->in[i].nominated[bank_at[i]].slot;
                 out->vc_pointer = (vc + 1) % VCS;
                 out->input_pointer[vc] = (i + 1) % PORTS;
                 break;
@@ -190,28 +204,38 @@ static void input_stage(struct sim *sim, long cycle, struct nomination next[PORT
     for (int i = 0; i < PORTS; i++) {
         struct input *in = &sim->in[i];
         unsigned taken = 0;
+        int first = sim->form->review ? in->first_bank : 0;
 
-        for (int bank = 0; bank < sim->form->banks; bank++) {
+        for (int order = 0; order < sim->form->banks; order++) {
+            int bank = sim->form->banks == 2 ? (first + order) % 2 : 0;
             unsigned offer[SLOTS];
+            unsigned wanted = 0;
             unsigned any = 0;
             int chosen_output;
             int chosen_slot = -1;
 
             next[i][bank].valid = 0;
+            next[i][bank].first = order == 0;
+            next[i][bank].blocked = 0;
             for (int s = 0; s < SLOTS; s++) {
                 const struct slot *slot = &in->slot[s];
 
                 offer[s] = 0;
                 if (!slot->busy || slot->routed > cycle || bank_of(sim, s) != bank)
                     continue;
-                if (!sim->form->ideal && was_nominated(in, s))
+                if (!sim->form->ideal && !sim->form->review && was_nominated(in, s))
                     continue;
+                for (int o = 0; o < PORTS; o++)
+                    if ((slot->pending & (1u << o)) && has_room(&sim->out[o], o, slot->out_vc[o]))
+                        wanted |= 1u << o;
                 for (int o = 0; o < PORTS; o++)
                     if ((slot->pending & (1u << o)) && !(taken & (1u << o)) &&
                         has_room(&sim->out[o], o, slot->out_vc[o]))
                         offer[s] |= 1u << o;
                 any |= offer[s];
             }
+            if (order == 1 && next[i][first].valid)
+                next[i][first].blocked = wanted & taken;
             if (!any)
                 continue;
 
@@ -259,6 +283,8 @@ static void apply_grants(struct sim *sim, const struct grant grants[PORTS], unsi
                 in->output_pointer[bank] = first_from(nom->outputs, in->output_pointer[bank]);
                 continue;
             }
+            if (sim->form->review && nom->first && (sent & nom->blocked))
+                in->first_bank = 1 - bank;
 
             in->output_pointer[bank] = (first_from(sent, in->output_pointer[bank]) + 1) % PORTS;
             for (int o = 0; o < PORTS; o++)
@@ -379,6 +405,8 @@ static int step(struct sim *sim, long cycle, int measure)
     struct grant grants[PORTS];
     struct nomination next[PORTS][MAX_BANKS];
     unsigned freed[PORTS];
+
+    memset(next, 0, sizeof next);
 
     /*
      * The ideal form shows this cycle's grants to the input stage, which needs
@@ -502,9 +530,11 @@ static int parse_number(const char *text, long *value)
 int main(int argc, char **argv)
 {
     static const struct form forms[] = {
-        {"one nomination", 1, 0},
-        {"two banks", 2, 0},
-        {"one nomination, outcome known at once", 1, 1},
+        {"one nomination", 1, 0, 0},
+        {"two banks", 2, 0, 0},
+        {"one nomination, outcome known at once", 1, 1, 0},
+        {"one nomination, review rules", 1, 0, 1},
+        {"two banks, review rules", 2, 0, 1},
     };
     int seeds[16];
     int count = 0;
@@ -548,7 +578,7 @@ int main(int argc, char **argv)
             }
             printf("\n");
         }
-        printf("%s: every output at %.0f%% or more on every seed: %s (lowest %.1f%%, %s, seed %d)\n",
+        printf("%s: every output at %.0f%% or more on every seed: %s (lowest %.2f%%, %s, seed %d)\n",
                forms[f].name, TARGET, lowest >= TARGET ? "yes" : "no", lowest,
                port_names[lowest_output], lowest_seed);
     }

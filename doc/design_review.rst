@@ -225,6 +225,117 @@ are ``bench.test`` as listed in ``dv/tests.list``.
        cycles at the start of step t+1, which runs with step t+2, and that of
        the other half at the start of step t+3.
 
+Review of the two-stage allocation
+----------------------------------
+
+The first implementation did the whole allocation, the slot read and the
+crossbar in cycle 2. It met 2.5 ns only when synthesized flat, and with the
+unit boundaries kept it was 0.47 ns short. The allocation is now split into an
+input stage in cycle 1 and an output stage in cycle 2, the flits are kept in
+register-file macros, and the router is built from slices. The changed plan was
+reviewed twice by reviewers who had no part in it, the second time against the
+architecture as written here, before the RTL. Rows P1 to P5 come from the
+first review, P6 to P9 from the second.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 10 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A table write holds the macros in a flit's arrival cycle, so the flit
+       is queued. Later the route unit needs its type, parity and tree ID, but
+       they are only in the slot memory, whose read port serves departures.
+       The same holds for the flush unit's parity check and the local output's
+       request or response choice.
+     - Stall, wrong routing
+     - A header sideband per slot in flops (the top 19 bits of the flit),
+       written with the flit.
+     - ``router.table_write_traffic_full``, ``router.table_write_traffic``
+   * - P2
+     - With one nomination per input and its outcome a cycle late, north and
+       south stay near 72% busy with independent nominations, close to the
+       target.
+     - Missed target
+     - A cycle model decides the nomination width before the RTL (one
+       nomination only if every output reaches 75% on three seeds). It chose
+       two banks.
+     - ``make alloc-model`` (figures in "Throughput" of the specification),
+       ``router.saturation`` on seeds 1, 2 and 3
+   * - P3
+     - A port is disabled at the edge after one of its slots was nominated.
+       The output stage grants the registered nomination, the flit leaves
+       although it is counted as discarded, and its free raises a return
+       counter that the disable has just cleared. After the rejoin the
+       neighbour's credits exceed the free slots.
+     - Data loss
+     - The output stage grants only live nominations (input and output
+       enabled, exact room), a disable clears the nomination registers, and a
+       departure from a disabled input never reaches the return counter.
+     - ``router.disable_after_nomination``, assertions in
+       ``fa_alloc_in_chk``, ``fa_alloc_out_chk`` and ``fa_input_port_chk``
+   * - P4
+     - With one credit, a VC2 head whose only room is the ring's mark has no
+       room by the hint and is never nominated, so a handoff request derived
+       from nominations never asks for the mark, and a read hangs on a ring of
+       2.
+     - Deadlock
+     - The handoff request comes from the VC2 head's pending branches before
+       any room check (``vc2_wait``).
+     - ``mgmt.bubble_idle_ring``, ``mgmt.vc2_one_credit``, ``make model``
+   * - P5
+     - Without the flit flops the router still has about 71,000 cells, above
+       what a flat layout on our machines takes, and the old unit boundaries
+       put cycle 1 through three units and back.
+     - Missed target
+     - Layout blocks by pipeline stage: input slices (table, route, input
+       stage, slot memory) and output slices (output stage, column, output
+       port). Cycle 1 stays in an input slice, and cycle 2 enters an output
+       slice from registers and macro outputs.
+     - Synthesis with the slice hierarchy kept (``make synth-slices``)
+   * - P6
+     - A slot nominated in cycle t was kept out of cycle t+1's candidates. An
+       input whose only candidate for an output is one slot then asks every
+       other cycle, and two inputs asking every cycle lock the output's round
+       robin into a period of two that never reaches it (west holds one spike
+       for north while east and south keep north busy). The same holds for a
+       VC2 head against two spike VCs.
+     - Starvation
+     - A nominated slot stays a candidate, and each output ignores a
+       nomination of the slot it granted in the previous cycle.
+     - ``mc_alloc.starvation_case``, the progress assertion of
+       ``fa_alloc_in_chk``, ``make alloc-model``
+   * - P7
+     - Bank 0 always chose first. When both banks of an input have
+       candidates only for one busy output, bank 0 takes it in every cycle,
+       new flits go to bank 0 because bank 1 holds more slots, and the bank 1
+       slots wait for ever, holding half the input's credits.
+     - Starvation
+     - A bank order register. When the first bank is granted an output it
+       took from a candidate of the second bank, the second bank goes first.
+     - ``mc_alloc.bank_order``, the progress assertion of
+       ``fa_alloc_in_chk``
+   * - P8
+     - The input stages read room from registered counters, so a credit
+       returned to an output with none left is granted one cycle later than
+       before. The credit loop of a die link is six cycles, not five.
+     - Documents wrong
+     - The figures of "Torus links" in the specification and of the
+       architecture are corrected. Eight credits still keep a link busy.
+     - ``router.credit_exhaustion``, ``torus.long_links``
+   * - P9
+     - Disabling an output frees every slot whose last branch went there in
+       one cycle, up to eight of one VC, while the plan spoke of at most three.
+       A return counter sized for three loses credits.
+     - Data loss
+     - The return counter holds a whole pool, and the documents say so.
+     - ``router.disable_after_nomination``, ``torus.reset_in_flight``, the
+       credit conservation assertion of ``fa_input_port_chk``
+
 Formal proofs
 -------------
 

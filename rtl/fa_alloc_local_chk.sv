@@ -1,0 +1,233 @@
+// Local output stage checker, bound into fa_alloc_local
+
+module fa_alloc_local_chk
+  import fa_pkg::*;
+#(
+    // verilator lint_off VARHIDDEN
+    parameter  int unsigned SlotsPerVc = fa_pkg::SlotsPerVc,
+    localparam int unsigned SlotWidth  = $clog2(NumVcs * SlotsPerVc)
+    // verilator lint_on VARHIDDEN
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                tok_valid,
+    input logic                                ej_room,
+    input logic                                mq_room,
+    input logic [ NumBanks-1:0]                named     [NumPorts],
+    input logic [ NumBanks-1:0][  VcWidth-1:0] nom_pool  [NumPorts],
+    input logic [ NumBanks-1:0]                nom_resp  [NumPorts],
+    input logic [ NumBanks-1:0][SlotWidth-1:0] nom_slot  [NumPorts],
+    input logic [ NumBanks-1:0][FlitWidth-1:0] nom_flit  [NumPorts],
+    input logic [ NumPorts-1:0]                granted,
+    input logic                                grant_mark,
+    input logic                                ej_push,
+    input logic [FlitWidth-1:0]                ej_flit,
+    input logic                                mq_push,
+    input logic [FlitWidth-1:0]                mq_flit,
+    input logic [   NumVcs-1:0]                vc_mask,
+    input logic [ NumPorts-1:0]                input_mask[  NumVcs]
+);
+
+  // As at a torus output, every input with a request held without a break is
+  // granted within this many cycles
+  localparam int unsigned ProgressBound = NumVcs * NumPorts;
+
+  // Positions above a pointer
+  function automatic logic [NumPorts-1:0] above(input int unsigned position);
+    return ~((NumPorts'(2) << position) - 1'b1);
+  endfunction
+
+  // Our own view of the last grant
+  logic                 prev_valid;
+  logic [PortWidth-1:0] prev_input;
+  logic [SlotWidth-1:0] prev_slot;
+
+  // Each input's nomination of the local output and whether it may be granted now
+  logic [ NumPorts-1:0] nominee;
+  logic [  VcWidth-1:0] pool_of     [NumPorts];
+  logic                 resp_of     [NumPorts];
+  logic [SlotWidth-1:0] slot_of     [NumPorts];
+  logic [FlitWidth-1:0] flit_of     [NumPorts];
+  logic [ NumPorts-1:0] eligible;
+  logic [PortWidth-1:0] grant_input;
+  logic                 send_valid;
+  logic [  VcWidth-1:0] send_pool;
+
+  always_comb begin
+    grant_input = '0;
+    for (int i = 0; i < NumPorts; i++) begin
+      logic room;
+
+      nominee[i] = 1'b0;
+      pool_of[i] = '0;
+      resp_of[i] = 1'b0;
+      slot_of[i] = '0;
+      flit_of[i] = '0;
+      for (int b = 0; b < NumBanks; b++) begin
+        if (named[i][b]) begin
+          nominee[i] = 1'b1;
+          pool_of[i] = nom_pool[i][b];
+          resp_of[i] = nom_resp[i][b];
+          slot_of[i] = nom_slot[i][b];
+          flit_of[i] = nom_flit[i][b];
+        end
+      end
+
+      case (pool_of[i])
+        VcWidth'(Vc0), VcWidth'(Vc1): room = ej_room;
+        VcWidth'(Vc2): room = resp_of[i] || mq_room;
+        default: room = 1'b0;
+      endcase
+
+      eligible[i] = nominee[i] && !tok_valid && room &&
+          !(prev_valid && prev_input == PortWidth'(i) && prev_slot == slot_of[i]);
+
+      if (granted[i]) grant_input = PortWidth'(i);
+    end
+  end
+
+  assign send_valid = (granted != '0);
+  assign send_pool  = pool_of[grant_input];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prev_valid <= 1'b0;
+      prev_input <= '0;
+      prev_slot  <= '0;
+    end else begin
+      prev_valid <= send_valid;
+      prev_input <= grant_input;
+      prev_slot  <= slot_of[grant_input];
+    end
+  end
+
+  // Input contract. The response flag comes from the header sideband and must
+  // agree with the flit read from the bank.
+  for (genvar i = 0; i < NumPorts; i++) begin : g_input
+    a_banks_disjoint :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(named[i]));
+
+    a_resp_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        nominee[i] && pool_of[i] == VcWidth'(Vc2) |-> resp_of[i] == is_response(
+        flit_of[i]
+    ));
+  end
+
+  // Grant
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(granted));
+
+  a_grant_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) (granted & ~eligible) == '0);
+
+  a_no_regrant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_valid && prev_valid |-> !(grant_input == prev_input && slot_of[grant_input] == prev_slot));
+
+  a_token_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n) tok_valid |-> !send_valid);
+
+  a_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n) eligible != '0 |-> send_valid);
+
+  a_no_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) !grant_mark);
+
+  // Pushes
+  a_ej_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ej_push == (send_valid && (send_pool == VcWidth'(Vc0) || send_pool == VcWidth'(Vc1))));
+
+  a_mq_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mq_push == (send_valid && send_pool == VcWidth'(Vc2)));
+
+  a_ej_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) ej_push |-> ej_flit == flit_of[grant_input]);
+
+  a_mq_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) mq_push |-> mq_flit == flit_of[grant_input]);
+
+  a_ej_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ej_push |-> ej_room);
+
+  a_mq_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mq_push && !resp_of[grant_input] |-> mq_room);
+
+  // Pointers move past the grant, and only on a grant
+  logic [NumVcs-1:0][NumPorts-1:0] input_pointer;
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_pointer
+    assign input_pointer[v] = input_mask[v];
+  end
+
+  a_vc_pointer_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !send_valid |=> $stable(vc_mask));
+
+  a_vc_pointer_move :
+  assert property (@(posedge clk) disable iff (!rst_n) send_valid |=> vc_mask == NumVcs'(above(
+      int'($past(send_pool))
+  )));
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+    a_input_pointer_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(send_valid && send_pool == VcWidth'(v)) |=> $stable(
+        input_pointer[v]
+    ));
+
+    a_input_pointer_move :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        send_valid && send_pool == VcWidth'(v) |=> input_pointer[v] == above(
+        int'($past(grant_input))
+    ));
+  end
+
+  // Progress of a request held without a break
+  int unsigned wait_q[NumPorts][NumVcs];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumPorts; i++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (!rst_n || !eligible[i] || pool_of[i] != VcWidth'(v) || granted[i]) begin
+          wait_q[i][v] <= 0;
+        end else begin
+          wait_q[i][v] <= wait_q[i][v] + 1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NumPorts; i++) begin : g_progress
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      a_progress :
+      assert property (@(posedge clk) disable iff (!rst_n) wait_q[i][v] < ProgressBound);
+    end
+  end
+
+endmodule
+
+bind fa_alloc_local fa_alloc_local_chk #(
+    .SlotsPerVc(SlotsPerVc)
+) u_alloc_local_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .tok_valid (tok.valid[PortLocal]),
+    .ej_room   (ej_room),
+    .mq_room   (mq_room),
+    .named     (named),
+    .nom_pool  (nom_pool),
+    .nom_resp  (nom_resp),
+    .nom_slot  (nom_slot),
+    .nom_flit  (nom_flit),
+    .granted   (grant.grant),
+    .grant_mark(grant.mark),
+    .ej_push   (ej.push_valid),
+    .ej_flit   (ej.push_flit),
+    .mq_push   (mq.push_valid),
+    .mq_flit   (mq.push_flit),
+    .vc_mask   (vc_mask),
+    .input_mask(input_mask)
+);

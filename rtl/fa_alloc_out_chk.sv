@@ -1,0 +1,245 @@
+// Output stage checker, bound into every fa_alloc_out
+
+module fa_alloc_out_chk
+  import fa_pkg::*;
+#(
+    parameter int unsigned PortId = 0,
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc,
+    localparam int unsigned SlotWidth = $clog2(NumVcs * SlotsPerVc)
+    // verilator lint_on VARHIDDEN
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [ NumTorus-1:0]                port_en,
+    input logic                                tok_valid,
+    input logic [   NumVcs-1:0]                cred_avail,
+    input logic                                cred_nonmark,
+    input logic                                mark_last,
+    input logic [ NumBanks-1:0]                named       [NumPorts],
+    input logic [ NumBanks-1:0][  VcWidth-1:0] nom_vc      [NumPorts],
+    input logic [ NumBanks-1:0][SlotWidth-1:0] nom_slot    [NumPorts],
+    input logic [ NumBanks-1:0][FlitWidth-1:0] nom_flit    [NumPorts],
+    input logic [ NumPorts-1:0]                vc2_wait,
+    input logic [ NumPorts-1:0]                granted,
+    input logic                                grant_mark,
+    input logic                                send_valid,
+    input logic [  VcWidth-1:0]                send_vc,
+    input logic [FlitWidth-1:0]                send_flit,
+    input logic                                enter_wait,
+    input logic [   NumVcs-1:0]                vc_mask,
+    input logic [ NumPorts-1:0]                input_mask  [  NumVcs]
+);
+
+  localparam int unsigned Straight = int'(opposite_port(PortWidth'(PortId)));
+
+  // Every VC with a request is served within NumVcs grants, and every input of
+  // a VC within NumPorts grants of that VC, so a request held without a break
+  // is granted within this many cycles.
+  localparam int unsigned ProgressBound = NumVcs * NumPorts;
+
+  // Positions above a pointer
+  function automatic logic [NumPorts-1:0] above(input int unsigned position);
+    return ~((NumPorts'(2) << position) - 1'b1);
+  endfunction
+
+  // Our own view of the last grant
+  logic                 prev_valid;
+  logic [PortWidth-1:0] prev_input;
+  logic [SlotWidth-1:0] prev_slot;
+
+  // Each input's nomination of this output and whether it may be granted now
+  logic [ NumPorts-1:0] nominee;
+  logic [  VcWidth-1:0] vc_of         [NumPorts];
+  logic [SlotWidth-1:0] slot_of       [NumPorts];
+  logic [FlitWidth-1:0] flit_of       [NumPorts];
+  logic [ NumPorts-1:0] eligible;
+  logic [PortWidth-1:0] grant_input;
+  logic                 wait_expected;
+
+  always_comb begin
+    grant_input   = '0;
+    wait_expected = 1'b0;
+    for (int i = 0; i < NumPorts; i++) begin
+      logic input_on;
+      logic room;
+
+      nominee[i] = 1'b0;
+      vc_of[i]   = '0;
+      slot_of[i] = '0;
+      flit_of[i] = '0;
+      for (int b = 0; b < NumBanks; b++) begin
+        if (named[i][b]) begin
+          nominee[i] = 1'b1;
+          vc_of[i]   = nom_vc[i][b];
+          slot_of[i] = nom_slot[i][b];
+          flit_of[i] = nom_flit[i][b];
+        end
+      end
+
+      input_on = (i == PortLocal) || port_en[i%NumTorus];
+      case (vc_of[i])
+        VcWidth'(Vc0): room = cred_avail[Vc0];
+        VcWidth'(Vc1): room = cred_avail[Vc1];
+        VcWidth'(Vc2):
+        room = mgmt_continues(PortWidth'(i), PortWidth'(PortId)) ? cred_avail[Vc2] : cred_nonmark;
+        default: room = 1'b0;
+      endcase
+
+      eligible[i] = nominee[i] && (i != PortId) && input_on && port_en[PortId] && !tok_valid &&
+          room && !(prev_valid && prev_input == PortWidth'(i) && prev_slot == slot_of[i]);
+
+      if (granted[i]) grant_input = PortWidth'(i);
+
+      if (i != PortId && !mgmt_continues(PortWidth'(i), PortWidth'(PortId)) && vc2_wait[i]) begin
+        wait_expected = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prev_valid <= 1'b0;
+      prev_input <= '0;
+      prev_slot  <= '0;
+    end else begin
+      prev_valid <= send_valid;
+      prev_input <= grant_input;
+      prev_slot  <= slot_of[grant_input];
+    end
+  end
+
+  // Input contract
+  for (genvar i = 0; i < NumPorts; i++) begin : g_input
+    a_banks_disjoint :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(named[i]));
+  end
+
+  a_no_uturn :
+  assert property (@(posedge clk) disable iff (!rst_n) named[PortId] == '0);
+
+  // Grant
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(granted));
+
+  a_send_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) send_valid == (granted != '0));
+
+  a_grant_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) (granted & ~eligible) == '0);
+
+  a_no_regrant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_valid && prev_valid |-> !(grant_input == prev_input && slot_of[grant_input] == prev_slot));
+
+  a_token_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n) tok_valid |-> !send_valid);
+
+  a_disabled_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !port_en[PortId] |-> !send_valid);
+
+  a_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n) eligible != '0 |-> send_valid);
+
+  // Sent flit
+  a_send_vc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_valid |-> send_vc == vc_of[grant_input] && send_vc < VcWidth'(NumVcs));
+
+  a_send_flit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_valid |-> send_flit == flit_of[grant_input]);
+
+  a_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_valid && send_vc < VcWidth'(NumVcs) |-> cred_avail[send_vc]);
+
+  a_vc2_entering :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_valid && send_vc == VcWidth'(Vc2) && !granted[Straight] |-> cred_nonmark);
+
+  a_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_mark == (send_valid && send_vc == VcWidth'(Vc2) && granted[Straight] && mark_last));
+
+  a_enter_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) enter_wait == wait_expected);
+
+  // Pointers move past the grant, and only on a grant
+  logic [NumVcs-1:0][NumPorts-1:0] input_pointer;
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_pointer
+    assign input_pointer[v] = input_mask[v];
+  end
+
+  a_vc_pointer_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !send_valid |=> $stable(vc_mask));
+
+  a_vc_pointer_move :
+  assert property (@(posedge clk) disable iff (!rst_n) send_valid |=> vc_mask == NumVcs'(above(
+      int'($past(send_vc))
+  )));
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+    a_input_pointer_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(send_valid && send_vc == VcWidth'(v)) |=> $stable(
+        input_pointer[v]
+    ));
+
+    a_input_pointer_move :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        send_valid && send_vc == VcWidth'(v) |=> input_pointer[v] == above(
+        int'($past(grant_input))
+    ));
+  end
+
+  // Progress of a request held without a break
+  int unsigned wait_q[NumPorts][NumVcs];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumPorts; i++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (!rst_n || !eligible[i] || vc_of[i] != VcWidth'(v) || granted[i]) begin
+          wait_q[i][v] <= 0;
+        end else begin
+          wait_q[i][v] <= wait_q[i][v] + 1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NumPorts; i++) begin : g_progress
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      a_progress :
+      assert property (@(posedge clk) disable iff (!rst_n) wait_q[i][v] < ProgressBound);
+    end
+  end
+
+endmodule
+
+bind fa_alloc_out fa_alloc_out_chk #(
+    .PortId    (PortId),
+    .SlotsPerVc(SlotsPerVc)
+) u_alloc_out_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .port_en     (cfg.port_en),
+    .tok_valid   (tok.valid[PortId]),
+    .cred_avail  (cred_avail),
+    .cred_nonmark(cred_nonmark),
+    .mark_last   (mark_last),
+    .named       (named),
+    .nom_vc      (nom_vc),
+    .nom_slot    (nom_slot),
+    .nom_flit    (nom_flit),
+    .vc2_wait    (vc2_wait),
+    .granted     (grant.grant),
+    .grant_mark  (grant.mark),
+    .send_valid  (out.send_valid),
+    .send_vc     (out.send_vc),
+    .send_flit   (out.send_flit),
+    .enter_wait  (out.enter_wait),
+    .vc_mask     (vc_mask),
+    .input_mask  (input_mask)
+);

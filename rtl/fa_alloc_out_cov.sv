@@ -1,0 +1,115 @@
+// Cover points of a torus output stage: every input on every legal VC, and
+// VC2 contention
+
+module fa_alloc_out_cov
+  import fa_pkg::*;
+#(
+    parameter int unsigned PortId = 0
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [NumBanks-1:0]              named     [NumPorts],
+    input logic [NumBanks-1:0][VcWidth-1:0] nom_vc    [NumPorts],
+    input logic [NumPorts-1:0]              granted,
+    input logic                             send_valid,
+    input logic [ VcWidth-1:0]              send_vc,
+    input logic                             enter_wait
+);
+
+  localparam int unsigned Straight = int'(opposite_port(PortWidth'(PortId)));
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Grants per input and VC
+  logic [NumPorts-1:0][NumVcs-1:0] path;
+
+  for (genvar i = 0; i < NumPorts; i++) begin : g_path
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      assign path[i][v] = send_valid && granted[i] && (send_vc == VcWidth'(v));
+    end
+  end
+
+  // Inputs with a VC2 nomination of this output
+  logic [NumPorts-1:0] vc2_nominee;
+
+  always_comb begin
+    for (int i = 0; i < NumPorts; i++) begin
+      vc2_nominee[i] = 1'b0;
+      for (int b = 0; b < NumBanks; b++) begin
+        if (i != PortId && named[i][b] && nom_vc[i][b] == VcWidth'(Vc2)) vc2_nominee[i] = 1'b1;
+      end
+    end
+  end
+
+  // Every point has its own label, because Verilator merges the points of
+  // generate loops in the coverage data.
+  `define FA_COVER(label, expr) label : cover property (disable iff (!rst_n) (expr));
+
+  if (PortId == PortEast) begin : g_east
+    `FA_COVER(c_path_west_east_vc0, path[PortWest][Vc0])
+    `FA_COVER(c_path_west_east_vc1, path[PortWest][Vc1])
+    `FA_COVER(c_path_west_east_vc2, path[PortWest][Vc2])
+    `FA_COVER(c_path_local_east_vc0, path[PortLocal][Vc0])
+    `FA_COVER(c_path_local_east_vc1, path[PortLocal][Vc1])
+    `FA_COVER(c_path_local_east_vc2, path[PortLocal][Vc2])
+  end
+
+  if (PortId == PortWest) begin : g_west
+    `FA_COVER(c_path_east_west_vc0, path[PortEast][Vc0])
+    `FA_COVER(c_path_east_west_vc1, path[PortEast][Vc1])
+    `FA_COVER(c_path_east_west_vc2, path[PortEast][Vc2])
+    `FA_COVER(c_path_local_west_vc0, path[PortLocal][Vc0])
+    `FA_COVER(c_path_local_west_vc1, path[PortLocal][Vc1])
+    `FA_COVER(c_path_local_west_vc2, path[PortLocal][Vc2])
+  end
+
+  if (PortId == PortNorth) begin : g_north
+    `FA_COVER(c_path_east_north_vc0, path[PortEast][Vc0])
+    `FA_COVER(c_path_east_north_vc1, path[PortEast][Vc1])
+    `FA_COVER(c_path_east_north_vc2, path[PortEast][Vc2])
+    `FA_COVER(c_path_west_north_vc0, path[PortWest][Vc0])
+    `FA_COVER(c_path_west_north_vc1, path[PortWest][Vc1])
+    `FA_COVER(c_path_west_north_vc2, path[PortWest][Vc2])
+    `FA_COVER(c_path_south_north_vc0, path[PortSouth][Vc0])
+    `FA_COVER(c_path_south_north_vc1, path[PortSouth][Vc1])
+    `FA_COVER(c_path_south_north_vc2, path[PortSouth][Vc2])
+    `FA_COVER(c_path_local_north_vc0, path[PortLocal][Vc0])
+    `FA_COVER(c_path_local_north_vc1, path[PortLocal][Vc1])
+    `FA_COVER(c_path_local_north_vc2, path[PortLocal][Vc2])
+  end
+
+  if (PortId == PortSouth) begin : g_south
+    `FA_COVER(c_path_east_south_vc0, path[PortEast][Vc0])
+    `FA_COVER(c_path_east_south_vc1, path[PortEast][Vc1])
+    `FA_COVER(c_path_east_south_vc2, path[PortEast][Vc2])
+    `FA_COVER(c_path_west_south_vc0, path[PortWest][Vc0])
+    `FA_COVER(c_path_west_south_vc1, path[PortWest][Vc1])
+    `FA_COVER(c_path_west_south_vc2, path[PortWest][Vc2])
+    `FA_COVER(c_path_north_south_vc0, path[PortNorth][Vc0])
+    `FA_COVER(c_path_north_south_vc1, path[PortNorth][Vc1])
+    `FA_COVER(c_path_north_south_vc2, path[PortNorth][Vc2])
+    `FA_COVER(c_path_local_south_vc0, path[PortLocal][Vc0])
+    `FA_COVER(c_path_local_south_vc1, path[PortLocal][Vc1])
+    `FA_COVER(c_path_local_south_vc2, path[PortLocal][Vc2])
+  end
+  // VC2 contention
+  `FA_COVER(c_vc2_two_nominations, $countones(vc2_nominee) >= 2)
+  `FA_COVER(c_vc2_enter_wait_straight_grant, enter_wait && path[Straight][Vc2])
+
+  `undef FA_COVER
+
+endmodule
+
+bind fa_alloc_out fa_alloc_out_cov #(
+    .PortId(PortId)
+) u_alloc_out_cov (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .named     (named),
+    .nom_vc    (nom_vc),
+    .granted   (grant.grant),
+    .send_valid(out.send_valid),
+    .send_vc   (out.send_vc),
+    .enter_wait(out.enter_wait)
+);

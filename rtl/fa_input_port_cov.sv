@@ -1,5 +1,5 @@
-// Cover points of an input port: the VC2 mark sent upstream and reset with flits in
-// the slots
+// Cover points of an input port: the VC2 mark, reset with flits held, the two
+// banks departing and reading, and the bank choice
 
 module fa_input_port_cov
   import fa_pkg::*;
@@ -10,7 +10,10 @@ module fa_input_port_cov
     input logic              rst_n,
     input logic [NumVcs-1:0] credit,
     input logic              bubble,
-    input logic              occupied
+    input logic              occupied,
+    input logic              two_departures,
+    input logic              read_routed_now,
+    input logic              bank1_forced
 );
 
   default clocking cb @(posedge clk);
@@ -42,6 +45,9 @@ module fa_input_port_cov
   end
 
   `FA_COVER(c_mark_upstream, credit[Vc2] && bubble)
+  `FA_COVER(c_two_departures, two_departures)
+  `FA_COVER(c_read_routed_now, read_routed_now)
+  `FA_COVER(c_bank1_forced, bank1_forced)
 
   `undef FA_COVER
   `undef FA_COVER_RESET
@@ -51,9 +57,13 @@ endmodule
 bind fa_input_port fa_input_port_cov #(
     .PortId(PortId)
 ) u_input_port_cov (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .credit  (link.credit),
-    .bubble  (link.bubble),
-    .occupied(occ_q != '0)
+    .clk(clk),
+    .rst_n(rst_n),
+    .credit(link.credit),
+    .bubble(link.bubble),
+    .occupied(occ_q != '0),
+    .two_departures(sel_hit_valid == '1),
+    .read_routed_now((mem_rd_en[0] && res_merge[slot.rd_slot[0]]) ||
+                     (mem_rd_en[1] && res_merge[slot.rd_slot[1]])),
+    .bank1_forced(arr_take && arr_bank && !bank_has_free[arr_vc][0] && !bank_pick)
 );

@@ -111,7 +111,7 @@ module fa_router
   fa_flush_src_if flush_src[NumPorts] ();
   fa_table_if table_port[NumPorts] ();
   fa_nom_if #(.SlotsPerVc(SlotsPerVc)) nom[NumPorts] ();
-  fa_grant_if grant[NumPorts] ();
+  fa_grant_if grants[NumPorts] ();
   fa_out_if out[NumTorus] ();
   fa_tok_if tok ();
   fa_ej_if ej ();
@@ -178,7 +178,7 @@ module fa_router
         .table_port(table_port[port]),
         .flush_src (flush_src[port]),
         .nom       (nom[port]),
-        .grant     (grant),
+        .grant     (grants),
         .out       (out),
         .ej        (ej),
         .mq        (mq),
@@ -200,7 +200,7 @@ module fa_router
         .rst_n(rst_n),
         .cfg  (cfg),
         .nom  (nom),
-        .grant(grant[port]),
+        .grant(grants[port]),
         .out  (out[port]),
         .tok  (tok),
         .link (link_out[port]),
@@ -258,7 +258,7 @@ module fa_router
       .link          (link_in[PortLocal]),
       .minj          (minj),
       .nom           (nom),
-      .grant         (grant[PortLocal]),
+      .grant         (grants[PortLocal]),
       .ej            (ej),
       .mq            (mq),
       .tok           (tok),

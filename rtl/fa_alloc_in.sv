@@ -1,0 +1,396 @@
+// Input stage of the allocator for one input. In cycle 1 each slot memory bank
+// nominates one of its slots with every pending branch that has room, and the
+// bank that goes first leaves its outputs out of the other bank's choice. In
+// cycle 2 the registered nominations go to the output stages, and the grants
+// that come back are the departures and move each bank's pointers.
+
+module fa_alloc_in
+  import fa_pkg::*;
+#(
+    parameter int unsigned PortId = 0,
+    // verilator lint_off VARHIDDEN
+    parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc
+    // verilator lint_on VARHIDDEN
+) (
+    input logic             clk,
+    input logic             rst_n,
+          fa_slot_if.alloc  slot,
+          fa_nom_if.stage   nom,
+          fa_grant_if.stage grant[NumPorts],
+          fa_out_if.hint    out  [NumTorus],
+          fa_ej_if.hint     ej,
+          fa_mq_if.hint     mq
+);
+
+  // verilator lint_off VARHIDDEN
+  localparam int unsigned NumSlots = NumVcs * SlotsPerVc;
+  localparam int unsigned SlotWidth = $clog2(NumSlots);
+  // verilator lint_on VARHIDDEN
+  localparam int unsigned BankSlots = NumSlots / NumBanks;
+  localparam int unsigned BankIdxWidth = SlotWidth - 1;
+  localparam int unsigned Vc2Base = Vc2 * SlotsPerVc;
+
+  // The output pointers share these vectors, so they are never narrower than
+  // NumPorts, also in the reduced build with three slots per bank
+  localparam int unsigned VecWidth = (BankSlots > NumPorts) ? BankSlots : NumPorts;
+
+  typedef logic [VecWidth-1:0] vec_t;
+  typedef logic [BankSlots-1:0] bank_vec_t;
+  typedef logic [NumPorts-1:0] port_vec_t;
+  typedef logic [NumTorus-1:0][VcWidth-1:0] torus_vc_t;
+
+  // Bit k is the OR of bits 0 to k, built as a log-depth prefix tree
+  function automatic vec_t prefix_or(input vec_t value);
+    vec_t result;
+    result = value;
+    for (int shift = 1; shift < VecWidth; shift = shift * 2) begin
+      result = result | (result << shift);
+    end
+    return result;
+  endfunction
+
+  function automatic vec_t first_one(input vec_t value);
+    return value & ~prefix_or(value << 1);
+  endfunction
+
+  // A pointer is kept as a mask of the positions at or above it
+  function automatic vec_t rr_pick(input vec_t request, input vec_t mask);
+    vec_t upper;
+    upper = request & mask;
+    return (upper != '0) ? first_one(upper) : first_one(request);
+  endfunction
+
+  function automatic vec_t mask_at(input vec_t onehot);
+    return prefix_or(onehot);
+  endfunction
+
+  function automatic vec_t mask_after(input vec_t onehot);
+    return prefix_or(onehot << 1);
+  endfunction
+
+  function automatic port_vec_t port_pick(input port_vec_t request, input port_vec_t mask);
+    return port_vec_t'(rr_pick(vec_t'(request), vec_t'(mask)));
+  endfunction
+
+  // Slot s of bank b sits at bank position s / 2
+  function automatic int unsigned slot_of(input int unsigned bank, input int unsigned position);
+    return 2 * position + bank;
+  endfunction
+
+  function automatic logic [VcWidth-1:0] pool_of(input int unsigned slot_num);
+    if (slot_num >= Vc2Base) begin
+      return VcWidth'(Vc2);
+    end else if (slot_num >= SlotsPerVc) begin
+      return VcWidth'(Vc1);
+    end else begin
+      return VcWidth'(Vc0);
+    end
+  endfunction
+
+  // Interface copies
+  logic      [NumSlots-1:0][NumPorts-1:0] pend;
+  // verilator lint_off UNUSEDSIGNAL
+  // The VC2 pool has no VC1 flags, the straight output needs no credit for
+  // an entering flit, and the local input has no straight output, so it
+  // needs no VC2 credit and sees no mark
+  logic      [NumSlots-1:0][NumTorus-1:0] vc1;
+  logic      [NumTorus-1:0][  NumVcs-1:0] cred_avail;
+  logic      [NumTorus-1:0]               cred_nonmark;
+  port_vec_t                              grant_mark;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                   vc2_resp;
+  logic                                   port_on;
+  logic                                   ej_room;
+  logic                                   mq_room;
+  port_vec_t                              granted;
+
+  assign pend     = slot.pend;
+  assign vc1      = slot.vc1;
+  assign vc2_resp = slot.vc2_resp;
+  assign port_on  = slot.port_on;
+  assign ej_room  = ej.room;
+  assign mq_room  = mq.room;
+
+  for (genvar o = 0; o < NumTorus; o++) begin : g_out
+    assign cred_avail[o]   = out[o].cred_avail;
+    assign cred_nonmark[o] = out[o].cred_nonmark;
+  end
+
+  for (genvar o = 0; o < NumPorts; o++) begin : g_grant
+    assign granted[o]    = grant[o].grant[PortId];
+    assign grant_mark[o] = grant[o].mark;
+  end
+
+  // Room of a VC2 branch per output
+  port_vec_t vc2_room;
+
+  for (genvar o = 0; o < NumTorus; o++) begin : g_vc2_room
+    if (mgmt_continues(PortWidth'(PortId), PortWidth'(o))) begin : g_straight
+      assign vc2_room[o] = cred_avail[o][Vc2];
+    end else begin : g_enter
+      assign vc2_room[o] = cred_nonmark[o];
+    end
+  end
+
+  assign vc2_room[PortLocal] = vc2_resp || mq_room;
+
+  // Branch VCs and candidate branches per slot
+  logic      [NumSlots-1:0][NumPorts-1:0] cand;
+  torus_vc_t                              branch_vc[NumSlots];
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+    if (s >= Vc2Base) begin : g_vc2
+      assign cand[s] = pend[s] & vc2_room;
+      for (genvar o = 0; o < NumTorus; o++) begin : g_vc
+        assign branch_vc[s][o] = VcWidth'(Vc2);
+      end
+    end else begin : g_spike
+      for (genvar o = 0; o < NumTorus; o++) begin : g_torus
+        assign cand[s][o] = pend[s][o] && (vc1[s][o] ? cred_avail[o][Vc1] : cred_avail[o][Vc0]);
+        assign branch_vc[s][o] = {1'b0, vc1[s][o]};
+      end
+      assign cand[s][PortLocal] = pend[s][PortLocal] && ej_room;
+    end
+  end
+
+  // Pointers
+  logic      [NumBanks-1:0][NumPorts-1:0] out_mask_q;
+  bank_vec_t                              slot_mask_q[NumBanks] [NumPorts];
+
+  // Per-output slot picks of both banks. These do not depend on the chosen
+  // output, so they all run in parallel ahead of the serial part.
+  bank_vec_t                              column     [NumBanks] [NumPorts];
+  bank_vec_t                              pick       [NumBanks] [NumPorts];
+  port_vec_t                              pick_branch[NumBanks] [NumPorts];
+  port_vec_t                              cand_out   [NumBanks];
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank_pick
+    for (genvar o = 0; o < NumPorts; o++) begin : g_out
+      for (genvar k = 0; k < BankSlots; k++) begin : g_position
+        assign column[b][o][k] = cand[slot_of(b, k)][o];
+      end
+
+      assign pick[b][o] = bank_vec_t'(rr_pick(vec_t'(column[b][o]), vec_t'(slot_mask_q[b][o])));
+      assign cand_out[b][o] = (column[b][o] != '0);
+
+      always_comb begin
+        pick_branch[b][o] = '0;
+        for (int k = 0; k < BankSlots; k++) begin
+          pick_branch[b][o] |= cand[slot_of(b, k)] & {NumPorts{pick[b][o][k]}};
+        end
+      end
+    end
+  end
+
+  // Bank order as 2:1 selects in front of the serial part
+  logic      first_q;
+  port_vec_t lead_cand;
+  port_vec_t lead_mask;
+  port_vec_t lead_pick_branch [NumPorts];
+  port_vec_t trail_cand;
+  port_vec_t trail_mask;
+  port_vec_t trail_pick_branch[NumPorts];
+
+  assign lead_cand  = first_q ? cand_out[1] : cand_out[0];
+  assign lead_mask  = first_q ? out_mask_q[1] : out_mask_q[0];
+  assign trail_cand = first_q ? cand_out[0] : cand_out[1];
+  assign trail_mask = first_q ? out_mask_q[0] : out_mask_q[1];
+
+  for (genvar o = 0; o < NumPorts; o++) begin : g_order
+    assign lead_pick_branch[o]  = first_q ? pick_branch[1][o] : pick_branch[0][o];
+    assign trail_pick_branch[o] = first_q ? pick_branch[0][o] : pick_branch[1][o];
+  end
+
+  // Serial part: the first bank's output and branches, then the second bank's
+  // output among what is left
+  port_vec_t lead_out;
+  port_vec_t lead_branch;
+  port_vec_t trail_left;
+  port_vec_t trail_out;
+  port_vec_t trail_branch;
+  port_vec_t blocked;
+
+  assign lead_out = port_pick(lead_cand, lead_mask);
+
+  always_comb begin
+    lead_branch = '0;
+    for (int o = 0; o < NumPorts; o++) begin
+      lead_branch |= lead_pick_branch[o] & {NumPorts{lead_out[o]}};
+    end
+  end
+
+  assign trail_left = trail_cand & ~lead_branch;
+  assign trail_out  = port_pick(trail_left, trail_mask);
+
+  always_comb begin
+    trail_branch = '0;
+    for (int o = 0; o < NumPorts; o++) begin
+      trail_branch |= trail_pick_branch[o] & {NumPorts{trail_out[o]}};
+    end
+    trail_branch = trail_branch & ~lead_branch;
+  end
+
+  assign blocked = lead_branch & trail_cand;
+
+  // Back to banks, and the chosen slot of each bank
+  port_vec_t                               chosen_out   [NumBanks];
+  port_vec_t                               chosen_branch[NumBanks];
+  logic      [NumBanks-1:0]                chosen_valid;
+  bank_vec_t                               chosen_pick  [NumBanks];
+  logic      [NumBanks-1:0][SlotWidth-1:0] chosen_slot;
+  torus_vc_t                               chosen_vc    [NumBanks];
+  logic      [NumBanks-1:0][  VcWidth-1:0] chosen_pool;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_chosen
+    logic [BankIdxWidth-1:0] position;
+
+    assign chosen_out[b]    = (first_q == 1'(b)) ? lead_out : trail_out;
+    assign chosen_branch[b] = (first_q == 1'(b)) ? lead_branch : trail_branch;
+    assign chosen_valid[b]  = port_on && (chosen_out[b] != '0);
+
+    always_comb begin
+      chosen_pick[b] = '0;
+      for (int o = 0; o < NumPorts; o++) begin
+        chosen_pick[b] |= pick[b][o] & {BankSlots{chosen_out[b][o]}};
+      end
+    end
+
+    // One-hot to binary, one OR tree per index bit
+    always_comb begin
+      position = '0;
+      for (int k = 0; k < BankSlots; k++) begin
+        position |= BankIdxWidth'(k) & {BankIdxWidth{chosen_pick[b][k]}};
+      end
+    end
+
+    assign chosen_slot[b] = {position, 1'(b)};
+
+    always_comb begin
+      chosen_vc[b]   = '0;
+      chosen_pool[b] = '0;
+      for (int k = 0; k < BankSlots; k++) begin
+        chosen_vc[b] |= branch_vc[slot_of(b, k)] & {(NumTorus * VcWidth) {chosen_pick[b][k]}};
+        chosen_pool[b] |= pool_of(slot_of(b, k)) & {VcWidth{chosen_pick[b][k]}};
+      end
+    end
+
+    assign slot.rd_valid[b] = chosen_valid[b];
+    assign slot.rd_slot[b]  = chosen_slot[b];
+  end
+
+  // Nomination registers. The bank that went first and the outputs it took
+  // from the other bank are kept for the order update.
+  logic      [NumBanks-1:0]                valid_q;
+  logic      [NumBanks-1:0][SlotWidth-1:0] slot_q;
+  bank_vec_t                               pick_q    [NumBanks];
+  port_vec_t                               branch_q  [NumBanks];
+  torus_vc_t                               vc_q      [NumBanks];
+  logic      [NumBanks-1:0][  VcWidth-1:0] pool_q;
+  logic      [NumBanks-1:0]                resp_q;
+  logic                                    lead_q;
+  port_vec_t                               blocked_q;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_nom_reg
+    always_ff @(posedge clk) begin
+      if (!rst_n || !port_on) begin
+        valid_q[b]  <= 1'b0;
+        slot_q[b]   <= '0;
+        pick_q[b]   <= '0;
+        branch_q[b] <= '0;
+        vc_q[b]     <= '0;
+        pool_q[b]   <= '0;
+        resp_q[b]   <= 1'b0;
+      end else begin
+        valid_q[b]  <= chosen_valid[b];
+        slot_q[b]   <= chosen_slot[b];
+        pick_q[b]   <= chosen_pick[b];
+        branch_q[b] <= chosen_branch[b];
+        vc_q[b]     <= chosen_vc[b];
+        pool_q[b]   <= chosen_pool[b];
+        resp_q[b]   <= vc2_resp && (chosen_pool[b] == VcWidth'(Vc2));
+      end
+    end
+
+    assign nom.valid[b]  = valid_q[b] && port_on;
+    assign nom.slot[b]   = slot_q[b];
+    assign nom.branch[b] = branch_q[b];
+    assign nom.vc[b]     = vc_q[b];
+    assign nom.pool[b]   = pool_q[b];
+    assign nom.resp[b]   = resp_q[b];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !port_on) begin
+      lead_q    <= 1'b0;
+      blocked_q <= '0;
+    end else begin
+      lead_q    <= first_q;
+      blocked_q <= blocked;
+    end
+  end
+
+  // Departures. The two nominations name disjoint outputs, so each grant
+  // belongs to exactly one bank.
+  logic [NumBanks-1:0]               live;
+  logic [NumBanks-1:0][NumPorts-1:0] depart;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_depart
+    assign live[b]   = valid_q[b] && port_on;
+    assign depart[b] = granted & branch_q[b] & {NumPorts{live[b]}};
+
+    assign slot.depart[b]    = depart[b];
+    assign slot.sel_valid[b] = (depart[b] != '0);
+    assign slot.sel_slot[b]  = slot_q[b];
+  end
+
+  // The straight output took the ring's mark with our VC2 flit
+  if (PortId < NumTorus) begin : g_bubble
+    localparam int unsigned Straight = int'(opposite_port(PortWidth'(PortId)));
+
+    assign slot.bubble = granted[Straight] && grant_mark[Straight];
+  end else begin : g_no_bubble
+    assign slot.bubble = 1'b0;
+  end
+
+  // Bank order: after the first bank is granted an output that it took from the
+  // other bank, the other bank goes first
+  logic swap;
+
+  assign swap = ((depart[0] | depart[1]) & blocked_q) != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_q <= 1'b0;
+    end else if (swap) begin
+      first_q <= !lead_q;
+    end
+  end
+
+  // Pointer updates on the outcome. A grant moves the output pointer past the
+  // first granted output and the slot pointers of the granted outputs past the
+  // slot. A miss parks the output pointer on the first nominated output.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_pointer
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        out_mask_q[b] <= '0;
+      end else if (live[b]) begin
+        if (depart[b] != '0) begin
+          out_mask_q[b] <= port_vec_t'(mask_after(vec_t'(port_pick(depart[b], out_mask_q[b]))));
+        end else begin
+          out_mask_q[b] <= port_vec_t'(mask_at(vec_t'(port_pick(branch_q[b], out_mask_q[b]))));
+        end
+      end
+    end
+
+    for (genvar o = 0; o < NumPorts; o++) begin : g_out
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          slot_mask_q[b][o] <= '0;
+        end else if (depart[b][o]) begin
+          slot_mask_q[b][o] <= bank_vec_t'(mask_after(vec_t'(pick_q[b])));
+        end
+      end
+    end
+  end
+
+endmodule

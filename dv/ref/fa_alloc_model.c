@@ -18,6 +18,7 @@ enum { EAST, WEST, NORTH, SOUTH, LOCAL, PORTS };
 #define TARGET 75.0
 
 static long window = 2500;
+static int single_flow;
 
 static const char *const port_names[PORTS] = {"east", "west", "north", "south", "local"};
 
@@ -48,6 +49,7 @@ struct slot {
 struct nomination {
     int valid;
     int slot;
+    int output;
     unsigned outputs;
     int first;
     unsigned blocked;
@@ -249,6 +251,12 @@ static void input_stage(struct sim *sim, long cycle, struct nomination next[PORT
 
             next[i][bank].valid = 1;
             next[i][bank].slot = chosen_slot;
+            next[i][bank].output = chosen_output;
+            /* With the review rules the slot pointer moves at the nomination, so
+             * the next cycle asks for another slot while this one's outcome is
+             * not known, and a miss puts it back */
+            if (sim->form->review)
+                in->slot_pointer[bank][chosen_output] = (chosen_slot + 1) % SLOTS;
             next[i][bank].outputs = offer[chosen_slot];
             taken |= offer[chosen_slot];
         }
@@ -279,6 +287,8 @@ static void apply_grants(struct sim *sim, const struct grant grants[PORTS], unsi
             for (int o = 0; o < PORTS; o++)
                 if (grants[o].input == i && grants[o].bank == bank)
                     sent |= 1u << o;
+            if (sim->form->review && !(sent & (1u << nom->output)))
+                in->slot_pointer[bank][nom->output] = nom->slot;
             if (!sent) {
                 in->output_pointer[bank] = first_from(nom->outputs, in->output_pointer[bank]);
                 continue;
@@ -288,7 +298,7 @@ static void apply_grants(struct sim *sim, const struct grant grants[PORTS], unsi
 
             in->output_pointer[bank] = (first_from(sent, in->output_pointer[bank]) + 1) % PORTS;
             for (int o = 0; o < PORTS; o++)
-                if (sent & (1u << o))
+                if ((sent & (1u << o)) && !sim->form->review)
                     in->slot_pointer[bank][o] = (nom->slot + 1) % SLOTS;
 
             slot->pending &= ~sent;
@@ -355,6 +365,8 @@ static void offer_flit(struct sim *sim, int i)
     int k = 0;
 
     in->arrival = 0;
+    if (single_flow && i != WEST)
+        return;
     for (int v = 0; v < vcs; v++) {
         ready[v] = in->upstream[v] > 0;
         count += ready[v];
@@ -374,7 +386,7 @@ static void offer_flit(struct sim *sim, int i)
     in->upstream[vc]--;
     in->arrival = 1;
     in->arrival_vc = vc;
-    in->arrival_out = routes[i][k];
+    in->arrival_out = single_flow ? EAST : routes[i][k];
     sim->sent++;
 }
 
@@ -542,7 +554,9 @@ int main(int argc, char **argv)
     for (int k = 1; k < argc; k++) {
         long value;
 
-        if (!strcmp(argv[k], "-w") && k + 1 < argc) {
+        if (!strcmp(argv[k], "-f")) {
+            single_flow = 1;
+        } else if (!strcmp(argv[k], "-w") && k + 1 < argc) {
             if (parse_number(argv[++k], &window))
                 goto usage;
         } else if (count < 16 && !parse_number(argv[k], &value)) {
@@ -585,6 +599,6 @@ int main(int argc, char **argv)
     return 0;
 
 usage:
-    fprintf(stderr, "usage: %s [-w cycles] seed...\n", argv[0]);
+    fprintf(stderr, "usage: %s [-f] [-w cycles] seed...\n", argv[0]);
     return 2;
 }

@@ -130,11 +130,12 @@ model:
 
 # Cycle model of the two-stage allocator under the saturation load (outside CI)
 ALLOC_WINDOW ?= 2500
+ALLOC_FLAGS  ?=
 .PHONY: alloc-model
 alloc-model:
 	@mkdir -p $(BUILD)/alloc_model
 	@gcc -std=c99 -O2 -Wall -Wextra -o $(BUILD)/alloc_model/fa_alloc_model dv/ref/fa_alloc_model.c
-	@set -o pipefail; $(BUILD)/alloc_model/fa_alloc_model -w $(ALLOC_WINDOW) 1 2 3 | tee $(BUILD)/alloc_model/results.txt
+	@set -o pipefail; $(BUILD)/alloc_model/fa_alloc_model $(ALLOC_FLAGS) -w $(ALLOC_WINDOW) 1 2 3 | tee $(BUILD)/alloc_model/results.txt
 
 # Synthesis with the stock flow and post-synthesis timing at the slow corner (outside CI)
 ASAP7_LIB   = $(FLOW_HOME)/platforms/asap7/lib/NLDM

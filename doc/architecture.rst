@@ -276,17 +276,22 @@ from the bank's read port through the output's column, which has ten sources,
 two banks of five inputs. A slot leaves on every output that granted it in the
 same cycle, on its branch VC, and the granted branches clear at the edge.
 
-The input stage learns the grants at the end of cycle 2 and moves each bank's
-pointers. On a grant, the bank's output pointer moves past the first granted
-output, and the bank's slot pointer of each granted output moves past the
-slot. On a miss, the output pointer is set to the first output of the
-nomination, so that output is tried first again, and the slot pointers stay. A
-blocked branch never holds its siblings or the other slots of its input.
+A bank's slot pointer of the chosen output moves past the nominated slot at
+the nomination, so the bank's next nomination asks for another slot while the
+outcome of this one is still unknown. The input stage learns the grants at the
+end of cycle 2 and moves each bank's output pointer. On a grant it moves past
+the first granted output. On a miss it is set to the first output of the
+nomination, so that output is tried first again, and when the chosen output
+did not grant, that output's slot pointer goes back to the slot. A blocked
+branch never holds its siblings or the other slots of its input.
 
 A slot stays a candidate while its outcome is unknown, so an input with a
 single candidate for an output asks for it in every cycle. An output stage
 ignores a nomination of the slot it granted in the previous cycle, because that
-nomination was made before the grant cleared the branch. An earlier form of
+nomination was made before the grant cleared the branch. With more than one
+candidate, the slot pointer that moved at the nomination makes the next
+nomination ask for another slot, and a stream from one input to one output
+fills the output in every cycle. An earlier form of
 the plan kept a nominated slot out of the next cycle's candidates instead. An
 input with one candidate then asked only every other cycle, and two inputs
 asking in every cycle could lock the output's round robin into a pattern that

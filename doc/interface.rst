@@ -448,12 +448,14 @@ The first three forms below keep a nominated slot out of the next cycle's
 candidates. One nomination leaves east at 74.96% on seed 1, just short of the
 rule, so the allocator uses two banks. The design review then found that this
 exclusion and a fixed bank order can starve an input or a bank (cases P6 and
-P7 of the design review). The shipped rules, in the last form, let a slot stay
-a candidate while an output ignores the slot it granted in the previous cycle,
-and swap the bank order as the rules below say. They cost two banks about
-seven points, and they leave one nomination near 62%, because a repeated
-nomination of a just-granted slot wastes its input's cycle. With these rules
-every output stays at 82.8% or more. The figures below were measured by
+P7 of the design review). The shipped rules, in the last two forms, let a slot
+stay a candidate while an output ignores the slot it granted in the previous
+cycle, move a bank's slot pointer at the nomination so that its next
+nomination asks for another slot, and swap the bank order as the rules below
+say. With them two banks keep every output at 90% or more, and one nomination
+stays below 75%. A single stream from one input to one output (``make
+alloc-model`` with ``-f`` in ``ALLOC_FLAGS``) fills the output in every cycle.
+The figures below were measured by
 ``make alloc-model``. The form with the outcome at once lets the input stage
 see the outcome in the cycle of the grant and shows what the delay costs.
 
@@ -533,46 +535,46 @@ see the outcome in the cycle of the grant and shows what the delay costs.
      - 84.5%
    * - One nomination, P6 and P7
      - 1
-     - 63.9%
-     - 61.3%
-     - 63.3%
-     - 62.5%
-     - 63.7%
+     - 71.0%
+     - 72.0%
+     - 72.5%
+     - 75.6%
+     - 83.0%
    * - One nomination, P6 and P7
      - 2
-     - 62.8%
-     - 62.4%
-     - 62.8%
-     - 63.7%
-     - 64.2%
+     - 72.5%
+     - 74.6%
+     - 76.3%
+     - 73.4%
+     - 81.7%
    * - One nomination, P6 and P7
      - 3
-     - 62.9%
-     - 62.5%
-     - 63.8%
-     - 65.8%
-     - 60.1%
+     - 71.4%
+     - 73.8%
+     - 77.4%
+     - 74.4%
+     - 78.9%
    * - Two banks, P6 and P7
      - 1
-     - 86.0%
-     - 86.3%
-     - 90.9%
-     - 94.6%
-     - 96.5%
+     - 91.7%
+     - 93.1%
+     - 94.4%
+     - 96.1%
+     - 98.7%
    * - Two banks, P6 and P7
      - 2
-     - 85.6%
-     - 88.6%
-     - 94.6%
-     - 92.4%
-     - 96.2%
+     - 93.9%
+     - 90.4%
+     - 96.1%
+     - 95.5%
+     - 99.0%
    * - Two banks, P6 and P7
      - 3
-     - 82.8%
-     - 86.3%
-     - 92.4%
-     - 93.8%
-     - 97.1%
+     - 92.0%
+     - 92.6%
+     - 96.0%
+     - 95.3%
+     - 98.4%
 
 An earlier run of the model left the second bank's nomination record
 uninitialised in the one-nomination form, and a stale slot number from it was
@@ -580,7 +582,7 @@ sometimes kept out of the candidates. It gave east 73.0% on seed 1. The figures
 above are from the corrected model. Over 200,000 measured cycles
 (``make alloc-model ALLOC_WINDOW=200000``) one nomination with the exclusion
 clears 75% by about one point, and two banks with the shipped rules stay at
-85.5% or more.
+91% or more.
 
 The shipped rules, which the RTL follows, are:
 
@@ -602,10 +604,12 @@ The shipped rules, which the RTL follows, are:
   VC2 mark rule, or a queue entry at the local output), it picks a VC round
   robin, then an input of that VC round robin, and moves both pointers past the
   grant. A flush token or release marker for the output takes it first.
-* In the cycle after the nomination, a grant moves the bank's output pointer
-  past the first granted output and the bank's slot pointer of each granted
-  output past the slot. A miss puts the output pointer on the first nominated
-  output, so that output is tried first again, and leaves the slot pointers.
+* At the nomination the bank's slot pointer of the chosen output moves past
+  the nominated slot. In the cycle after the nomination, a grant moves the
+  bank's output pointer past the first granted output. A miss puts the output
+  pointer on the first nominated output, so that output is tried first again,
+  and when the chosen output did not grant, its slot pointer goes back to the
+  nominated slot.
 * The slot leaves on every output that granted it in that cycle, and it is
   freed with its last branch. Slots of one VC freed in one cycle return their
   credits one per cycle.

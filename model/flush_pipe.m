@@ -1,12 +1,18 @@
--- One ring router cycle by cycle, each rule one clock edge: the west input, the
--- east output and the local port. The upstream tile, the downstream tile and the
--- core are environments that keep to the flush rules, and the allocator has fixed
--- priority (west VC0, west VC1, local, older slot first).
--- Cut down to run in minutes: no east input or west output, 2 slots per VC, an
--- ejection queue of 2, one downstream credit per VC, one upstream spike per step,
--- and every spike is multicast east and local.
+-- Flush pipeline of one ring router with two-stage allocation, one rule per edge
 
 const
+  -- false lets the flush unit ignore a nominated spike
+  NominatedWaits: true;
+  -- false lets an input nominate the slot it nominated in the cycle before
+  ExcludeNominated: true;
+  -- false lets an output grant on the room seen at nomination
+  ExactRoom: true;
+
+  -- Sizes are cut to finish within the limit of make model. The router has only
+  -- its west input, east output and local port, every spike goes east and local,
+  -- the upstream tile sends one spike per step, and no port is disabled. Spikes on
+  -- VC1 as well take the model past the limit.
+  UpSpikesVc1: false;
   SlotsPerVc: 2;
   DownSlots: 1;
   EjDepth: 2;
@@ -26,6 +32,8 @@ type
 
   -- input channels 0 and 1 are west VC0 and VC1, 2 is local injection
   InChan: 0..2;
+  -- inputs 0 (west) and 1 (local)
+  Input: 0..1;
   -- output channels 0 and 1 are east VC0 and VC1, 2 is the release
   OutChan: 0..2;
 
@@ -42,11 +50,23 @@ type
     flit: Flit;
   end;
 
+  -- slot memory (step), header sideband (parity) and pending branches
   Routed: record
     step: Step;
+    parity: Parity;
     pend_east: boolean;
     pend_local: boolean;
   end;
+
+  -- one slot of an input and its branches that had room
+  Nomination: record
+    valid: boolean;
+    chan: InChan;
+    slot: SlotIdx;
+    east: boolean;
+    local: boolean;
+  end;
+  Picks: array [Input] of Nomination;
 
   Pool: record
     count: SlotCount;
@@ -79,6 +99,9 @@ var
   local_take: Stage;
   pool: array [InChan] of Pool;
 
+  -- allocator input stage
+  nom: Picks;
+
   -- flush state
   flag: array [InChan] of array [Parity] of boolean;
   sent: array [OutChan] of boolean;
@@ -101,6 +124,7 @@ var
   down_tok: array [Vc] of Step;
   census: array [Step] of 0..MaxItems;
   owed: array [Step] of 0..MaxItems;
+  owed_east: array [Vc] of array [Step] of 0..MaxItems;
 
 function Par(s: Step): Parity;
 begin
@@ -138,7 +162,51 @@ begin
   return true;
 end;
 
+function InputOf(c: InChan): Input;
+begin
+  if c = 2 then return 1; end;
+  return 0;
+end;
+
+function Nominated(c: InChan; i: SlotIdx): boolean;
+begin
+  return nom[InputOf(c)].valid & nom[InputOf(c)].chan = c & nom[InputOf(c)].slot = i;
+end;
+
+-- waiting spikes as the flush unit sees them, from the pending branches and the
+-- sideband
 function PendingEast(v: Vc; q: Parity): boolean;
+begin
+  for c: InChan do
+    for i: SlotIdx do
+      if i < pool[c].count then
+        if pool[c].entry[i].pend_east & EastVc(c) = v & pool[c].entry[i].parity = q
+           & (NominatedWaits | !Nominated(c, i)) then
+          return true;
+        end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function PendingLocal(q: Parity): boolean;
+begin
+  for c: InChan do
+    for i: SlotIdx do
+      if i < pool[c].count then
+        if pool[c].entry[i].pend_local & pool[c].entry[i].parity = q
+           & (NominatedWaits | !Nominated(c, i)) then
+          return true;
+        end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+-- spikes of a parity with a branch still to send, from the slot memory
+function OwedEast(v: Vc; q: Parity): boolean;
 begin
   for c: InChan do
     for i: SlotIdx do
@@ -152,7 +220,7 @@ begin
   return false;
 end;
 
-function PendingLocal(q: Parity): boolean;
+function OwedLocal(q: Parity): boolean;
 begin
   for c: InChan do
     for i: SlotIdx do
@@ -231,9 +299,11 @@ begin
     if s + 2 <= MaxStep then
       census[s] := census[s + 2];
       owed[s] := owed[s + 2];
+      for v: Vc do owed_east[v][s] := owed_east[v][s + 2]; end;
     else
       census[s] := 0;
       owed[s] := 0;
+      for v: Vc do owed_east[v][s] := 0; end;
     end;
   end;
   core_step := core_step - 2;
@@ -261,7 +331,7 @@ begin
   end;
 end;
 
--- Route stage result, written at the clock edge and seen one cycle later
+-- Route stage result, written at the clock edge
 
 procedure RouteResult(c: InChan; f: Flit; retiring: boolean);
 var n: SlotCount;
@@ -281,14 +351,22 @@ begin
     assert f.step >= ret & f.step <= ret + 1 "spike parity names the wrong step";
     n := pool[c].count;
     pool[c].entry[n].step := f.step;
+    pool[c].entry[n].parity := Par(f.step);
     pool[c].entry[n].pend_east := true;
     pool[c].entry[n].pend_local := true;
     pool[c].count := n + 1;
   end;
 end;
 
-procedure PoolRemove(c: InChan; i: SlotIdx);
+-- Nominations written at this edge follow their slots as the pool closes up
+procedure PoolRemove(c: InChan; i: SlotIdx; var next: Picks);
 begin
+  for n: Input do
+    if next[n].valid & next[n].chan = c then
+      assert next[n].slot != i "nomination names a freed slot";
+      if next[n].slot > i then next[n].slot := next[n].slot - 1; end;
+    end;
+  end;
   Count(pool[c].entry[i].step, -1);
   for j: SlotIdx do
     if j >= i & j + 1 < pool[c].count then pool[c].entry[j] := pool[c].entry[j + 1]; end;
@@ -296,6 +374,52 @@ begin
   pool[c].count := pool[c].count - 1;
   undefine pool[c].entry[pool[c].count];
   if c < 2 then up[c].cred := up[c].cred + 1; end;
+end;
+
+-- Input stage: the first slot of the input with a pending branch that has room by
+-- the registered counters, the route result of this cycle last
+procedure Nominate(n: Input; var pick: Nomination);
+var east: boolean; local: boolean; chan: InChan;
+begin
+  undefine pick;
+  pick.valid := false;
+  for c: InChan do
+    if InputOf(c) = n then
+      for i: SlotIdx do
+        if !pick.valid & i < pool[c].count then
+          if !(ExcludeNominated & Nominated(c, i)) then
+            east := pool[c].entry[i].pend_east & cred_east[EastVc(c)] > 0;
+            local := pool[c].entry[i].pend_local & ej_count < EjDepth;
+            if east | local then
+              pick.valid := true;
+              pick.chan := c;
+              pick.slot := i;
+              pick.east := east;
+              pick.local := local;
+            end;
+          end;
+        end;
+      end;
+    end;
+  end;
+
+  if !pick.valid then
+    if n = 0 & west_take.valid then
+      if west_take.flit.kind = Spike then chan := west_take.flit.vc; pick.valid := true; end;
+    elsif n = 1 & local_take.valid then
+      if local_take.flit.kind = Spike then chan := 2; pick.valid := true; end;
+    end;
+    if pick.valid then
+      pick.chan := chan;
+      pick.slot := pool[chan].count;
+      pick.east := cred_east[EastVc(chan)] > 0;
+      pick.local := ej_count < EjDepth;
+      if !pick.east & !pick.local then
+        undefine pick;
+        pick.valid := false;
+      end;
+    end;
+  end;
 end;
 
 procedure EjPush(marker: boolean; s: Step);
@@ -332,6 +456,7 @@ function UpLegal(a: UpAct): boolean;
 var v: Vc; s: Step;
 begin
   if a = UpIdle then return true; end;
+  if !UpSpikesVc1 & (a = UpSpikeCur1 | a = UpSpikeNext1) then return false; end;
   v := UpVc(a);
   if up[v].cred = 0 then return false; end;
   s := up[v].tok;
@@ -377,6 +502,10 @@ startstate "reset"
     flag[c][1] := false;
     tok_next[c] := 0;
   end;
+  for n: Input do
+    undefine nom[n];
+    nom[n].valid := false;
+  end;
   for o: OutChan do sent[o] := false; end;
   ret := 0;
   for v: Vc do
@@ -394,6 +523,7 @@ startstate "reset"
   for s: Step do
     census[s] := 0;
     owed[s] := 0;
+    for v: Vc do owed_east[v][s] := 0; end;
   end;
 end;
 
@@ -406,10 +536,11 @@ ruleset ua: UpAct; ca: CoreAct; da: DownAct; take: boolean do
     tok_east: 0..2;
     release: boolean;
     retire: boolean;
-    east_c: 0..3;
-    east_i: SlotIdx;
-    local_c: 0..3;
-    local_i: SlotIdx;
+    east_in: 0..2;
+    local_in: 0..2;
+    next: Picks;
+    chan: InChan;
+    slot: SlotIdx;
     f: Flit;
     s: Step;
     uv: Vc;
@@ -421,34 +552,46 @@ ruleset ua: UpAct; ca: CoreAct; da: DownAct; take: boolean do
     if TokenReady(0) then tok_east := 0; elsif TokenReady(1) then tok_east := 1; end;
     release := ReleaseReady();
 
-    -- east port: a token wins, otherwise the first spike with a credit
-    east_c := 3;
+    -- The grant checks that a nomination is still live because a port disable
+    -- can remove its branch. Every port stays enabled here, so the nomination
+    -- must name its own slot and pending branches.
+    for n: Input do
+      if nom[n].valid then
+        assert nom[n].slot < pool[nom[n].chan].count "nomination names a freed slot";
+        assert (!nom[n].east | pool[nom[n].chan].entry[nom[n].slot].pend_east)
+             & (!nom[n].local | pool[nom[n].chan].entry[nom[n].slot].pend_local)
+          "nomination names a branch already sent";
+      end;
+    end;
+
+    -- east output stage: a token wins, otherwise the first nomination with a credit
+    east_in := 2;
     if tok_east = 2 then
-      for c: InChan do
-        for i: SlotIdx do
-          if east_c = 3 & i < pool[c].count then
-            if pool[c].entry[i].pend_east & cred_east[EastVc(c)] > 0 then
-              east_c := c;
-              east_i := i;
-            end;
+      for n: Input do
+        if east_in = 2 & nom[n].valid then
+          if nom[n].east & (!ExactRoom | cred_east[EastVc(nom[n].chan)] > 0) then
+            east_in := n;
           end;
         end;
       end;
     end;
 
-    -- local output: the release marker wins, otherwise the first spike
-    local_c := 3;
-    if !release & ej_count < EjDepth then
-      for c: InChan do
-        for i: SlotIdx do
-          if local_c = 3 & i < pool[c].count then
-            if pool[c].entry[i].pend_local then
-              local_c := c;
-              local_i := i;
-            end;
+    -- local output stage: the release marker wins, otherwise the first nomination
+    -- with a free queue entry
+    local_in := 2;
+    if !release then
+      for n: Input do
+        if local_in = 2 & nom[n].valid then
+          if nom[n].local & (!ExactRoom | ej_count < EjDepth) then
+            local_in := n;
           end;
         end;
       end;
+    end;
+
+    -- input stage
+    for n: Input do
+      Nominate(n, next[n]);
     end;
 
     -- Core side of the ejection queue
@@ -474,15 +617,21 @@ ruleset ua: UpAct; ca: CoreAct; da: DownAct; take: boolean do
     if tok_east != 2 then
       s := ret;
       assert FlagsFresh(tok_east, s) "token sent on a stale flag";
+      assert !OwedEast(tok_east, Par(s)) "token ahead of a waiting spike";
+      assert owed_east[tok_east][s] = 0 "token before every spike of its step left";
       assert s = down_tok[tok_east] "token out of order downstream";
       down_tok[tok_east] := s + 1;
       cred_east[tok_east] := cred_east[tok_east] - 1;
       sent[tok_east] := true;
-    elsif east_c != 3 then
-      s := pool[east_c].entry[east_i].step;
-      assert s >= down_tok[EastVc(east_c)] "spike behind the token of its step downstream";
-      cred_east[EastVc(east_c)] := cred_east[EastVc(east_c)] - 1;
-      pool[east_c].entry[east_i].pend_east := false;
+    elsif east_in != 2 then
+      chan := nom[east_in].chan;
+      slot := nom[east_in].slot;
+      s := pool[chan].entry[slot].step;
+      assert cred_east[EastVc(chan)] > 0 "branch sent without room";
+      assert s >= down_tok[EastVc(chan)] "spike behind the token of its step downstream";
+      owed_east[EastVc(chan)][s] := owed_east[EastVc(chan)][s] - 1;
+      cred_east[EastVc(chan)] := cred_east[EastVc(chan)] - 1;
+      pool[chan].entry[slot].pend_east := false;
     end;
     switch da
     case DownCredit0: cred_east[0] := cred_east[0] + 1;
@@ -493,14 +642,28 @@ ruleset ua: UpAct; ca: CoreAct; da: DownAct; take: boolean do
 
     if release then
       assert FlagsFresh(2, ret) "release on a stale flag";
+      assert !OwedLocal(Par(ret)) "marker ahead of a waiting spike";
       EjPush(true, ret);
       sent[2] := true;
-    elsif local_c != 3 then
-      s := pool[local_c].entry[local_i].step;
+    elsif local_in != 2 then
+      chan := nom[local_in].chan;
+      slot := nom[local_in].slot;
+      s := pool[chan].entry[slot].step;
+      assert ej_count < EjDepth "branch sent without room";
       assert !exists j: EjIdx do j < ej_count & ej[j].marker & ej[j].step >= s endexists
         "spike queued behind the release of its step";
       EjPush(false, s);
-      pool[local_c].entry[local_i].pend_local := false;
+      pool[chan].entry[slot].pend_local := false;
+    end;
+
+    -- Route results of last cycle's takes, seen by the flush unit from the next
+    -- cycle
+
+    if west_take.valid then
+      RouteResult(west_take.flit.vc, west_take.flit, retire);
+    end;
+    if local_take.valid then
+      RouteResult(2, local_take.flit, retire);
     end;
 
     -- Slots whose last branch left are freed, the credit is seen next cycle
@@ -510,20 +673,12 @@ ruleset ua: UpAct; ca: CoreAct; da: DownAct; take: boolean do
         if SlotsPerVc - 1 - k < pool[c].count then
           if !pool[c].entry[SlotsPerVc - 1 - k].pend_east
              & !pool[c].entry[SlotsPerVc - 1 - k].pend_local then
-            PoolRemove(c, SlotsPerVc - 1 - k);
+            PoolRemove(c, SlotsPerVc - 1 - k, next);
           end;
         end;
       end;
     end;
-
-    -- Route stage results of last cycle's takes, seen from the next cycle
-
-    if west_take.valid then
-      RouteResult(west_take.flit.vc, west_take.flit, retire);
-    end;
-    if local_take.valid then
-      RouteResult(2, local_take.flit, retire);
-    end;
+    nom := next;
 
     -- Take the next flit of each input in arrival order
 
@@ -570,7 +725,10 @@ ruleset ua: UpAct; ca: CoreAct; da: DownAct; take: boolean do
         end;
         up_spiked[Par(f.step)] := true;
       end;
-      if f.kind = Spike then owed[f.step] := owed[f.step] + 1; end;
+      if f.kind = Spike then
+        owed[f.step] := owed[f.step] + 1;
+        owed_east[uv][f.step] := owed_east[uv][f.step] + 1;
+      end;
       up[uv].cred := up[uv].cred - 1;
       west_fifo[west_count] := f;
       west_count := west_count + 1;
@@ -587,6 +745,7 @@ ruleset ua: UpAct; ca: CoreAct; da: DownAct; take: boolean do
       else
         f.kind := Spike;
         owed[f.step] := owed[f.step] + 1;
+        owed_east[0][f.step] := owed_east[0][f.step] + 1;
         core_spikes := 0;
       end;
       local_fifo[local_count] := f;

@@ -14,18 +14,27 @@ mkdir -p "$build"
 # the checker must stop with the text EXPECT
 check() {
   local name=$1 file=$2 expect=$3
-  local log="$build/$name.log" start status seconds states verdict
+  local log="$build/$name.log" start status seconds states verdict left
 
   start=$(date +%s)
   rumur --threads 2 "$file" --output "$build/$name.c" > "$build/$name.gen" 2>&1 \
     && gcc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread \
-    && timeout "$limit" "$build/$name" --colour off > "$log" 2>&1
+    && timeout "$limit" stdbuf -oL "$build/$name" --colour off > "$log" 2>&1
   status=$?
   seconds=$(( $(date +%s) - start ))
   states=$(grep -E '^[[:space:]]+[0-9]+ states' "$log" 2> /dev/null | sed 's/^[[:space:]]*//')
 
+  # A checker stopped by the limit prints no total, so we report how far it got.
+  # The output is line buffered to keep its progress lines.
   if [ "$status" -eq 124 ]; then
     verdict="FAIL (over $limit s)"
+    states=$(grep -E 'states explored' "$log" | tail -1 | sed -E 's/.* ([0-9]+) states explored.*/\1/')
+    left=$(grep -E 'constraints remaining|liveness constraints proved' "$log" | tail -1 | sed -E 's/.* ([0-9]+) (constraints )?remaining.*/\1/')
+    if [ -n "$left" ]; then
+      states="search done past ${states:-0} states, $left liveness constraints unproved"
+    else
+      states="${states:-0} states explored"
+    fi
   elif [ -z "$expect" ]; then
     if [ "$status" -eq 0 ] && grep -q "No error found" "$log"; then
       verdict="PASS"
@@ -62,6 +71,26 @@ variant old_rule 's/^  RunRing2: true;/  RunRing2: false;/; s/^  RunRing3: true;
 # The mesh without tile 3, where tile 2 cannot route to tile 1
 variant bent 's/^  RunRing2: true;/  RunRing2: false;/; s/^  RunRing3: true;/  RunRing3: false;/; s/^  RunMesh: true;/  RunMesh: false;/; s/^  RunBent: false;/  RunBent: true;/' \
   'invariant "two steps at most" failed'
+
+# pipe_variant NAME SED EXPECT: the pipeline model with its constants rewritten
+pipe_variant() {
+  sed -e "$2" "$here/flush_pipe.m" > "$build/flush_pipe_$1.m"
+  check "flush_pipe_$1" "$build/flush_pipe_$1.m" "$3"
+}
+
+# The flush unit does not count a nominated spike as waiting, so a token leaves
+# ahead of it
+pipe_variant nominated_not_waiting 's/^  NominatedWaits: true;/  NominatedWaits: false;/' \
+  "ahead of a waiting spike"
+
+# An input nominates again the slot that its last nomination named, which the
+# output stage may be sending and freeing in that cycle
+pipe_variant no_exclusion 's/^  ExcludeNominated: true;/  ExcludeNominated: false;/' \
+  "nomination names a"
+
+# The output stage trusts the room seen at nomination
+pipe_variant hint_room 's/^  ExactRoom: true;/  ExactRoom: false;/' \
+  "branch sent without room"
 
 # VC2 critical bubble on one ring
 check vc2_bubble "$here/vc2_bubble.m" ""

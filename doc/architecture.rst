@@ -374,6 +374,74 @@ arrive decides instead.
 * Cycles 9 and 10. The marker leaves the head in cycle 9, and
   ``release_strobe`` pulses with parity p in cycle 10.
 
+Flush pipeline model
+~~~~~~~~~~~~~~~~~~~~
+
+The flush unit and the allocator are also checked together, cycle by cycle, in
+the Murphi model ``flush_pipe`` of ``make model``. The model already follows
+the allocation split over two cycles that is planned to close the allocation
+cycle. The RTL of this version still allocates in cycle 2 alone, as described
+under "Allocation", so the model does not check it. The hop keeps its three
+cycles:
+
+=====  ===================================================================
+Cycle  Work in the model
+=====  ===================================================================
+0      The flit is written into a free slot of its VC, and the route unit
+       takes it.
+1      The route result is written into the slot's pending branches and is
+       also passed straight to the allocator's input stage. Each input
+       nominates at most one slot, with those of its pending branches that
+       have room by the registered counters (credits, ejection queue
+       entries). The nomination is registered at the end of the cycle, and
+       an absorbed token sets its flag at the same edge. A slot nominated in
+       one cycle is not a candidate in the next.
+2      Each output grants one nominating input after checking the room as it
+       is now and that the nomination is still live (slot occupied, branch
+       pending, port enabled). A ready token or release marker takes its
+       output ahead of any granted flit. Granted branches are cleared, and
+       the slot is freed with its last branch.
+=====  ===================================================================
+
+A nominated spike keeps its pending branch until an output grants it. The
+flush unit takes its waiting spikes from the pending branches and from the
+type and parity kept beside each slot, not from the slot memory, so it still
+counts a nominated spike as waiting and the token of that step waits behind
+it. The only bypass is the route result into the input stage, and the only
+stall is the one-cycle exclusion of a nominated slot.
+
+The model checks that no token or marker of parity p leaves an output channel
+while a spike of parity p has a branch pending there, nominated or not. Every
+spike of a step must have left east before the east token of that step and
+reached the core before its release. A nomination must still name an occupied
+slot and pending branches when the output stage reads it, and no branch may
+leave twice or without room. The fabric must stay within two steps, and every
+hold of the core must be able to end, which rules out a deadlock.
+
+To finish within the limit, the model has only the west input, the east
+output and the local port of a ring router, 2 slots per VC, an ejection queue
+of 2 entries and one downstream credit per VC. The upstream tile sends one
+spike per step and only on VC0, so VC1 carries tokens alone. Every spike goes
+east and local, both stages have fixed priority (west before local, VC0
+before VC1, older slot first), and there is one nomination per input. No port
+is disabled, so a nomination is always live at its grant, and the model
+asserts that instead of exercising the live check.
+
+Three variants must fail. They are deliberate test bugs applied to copies of
+the model by the run script.
+
+==========================  ==============================================  ===========================
+Variant                     Change                                          Expected failure
+==========================  ==============================================  ===========================
+``nominated_not_waiting``   The flush unit ignores a nominated spike        A token or marker ahead of
+                                                                            a waiting spike
+``no_exclusion``            A slot can be nominated in consecutive cycles   A nomination that names a
+                                                                            freed slot or a branch
+                                                                            already sent
+``hint_room``               The output stage grants on the room seen at     A branch sent without room
+                            nomination
+==========================  ==============================================  ===========================
+
 Management
 ----------
 

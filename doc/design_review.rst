@@ -143,8 +143,9 @@ are ``bench.test`` as listed in ``dv/tests.list``.
      - Data corruption, deadlock
      - A router emits tokens of its current parity only, and the parity flips
        at retire.
-     - ``make model`` (its older-rule variant must fail with a stale
-       flag), ``torus.stuck_output``
+     - ``make model`` (the message model's older-rule variant must fail
+       with a stale flag, and the pipeline model checks the rule with the
+       two-stage allocation), ``torus.stuck_output``
    * - S7
      - With ports enabled so that some tile cannot reach another (a 2x2
        torus without one tile), a tile can reach step t+2 while a router on a
@@ -152,8 +153,8 @@ are ``bench.test`` as listed in ``dv/tests.list``.
      - Data corruption
      - The specification requires every tile to reach every other over the
        enabled ports. No hardware change.
-     - ``make model`` (its variant without one tile must fail the two-step
-       invariant)
+     - ``make model`` (the message model's variant without one tile must
+       fail the two-step invariant)
    * - S8
      - With one initial credit, remote accesses hang on the 8 by 2 torus of
        ``mgmt.vc2_one_credit``. Its y rings have two tiles, and a management

@@ -9,6 +9,7 @@ interface fa_ej_if;
 
   modport eject(output room, input push_valid, input push_flit);
   modport alloc(input room, output push_valid, output push_flit);
+  modport slice(output room);
   modport hint(input room);
   modport flush(input room);
 endinterface

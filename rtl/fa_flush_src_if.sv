@@ -14,5 +14,13 @@ interface fa_flush_src_if;
 
   modport route(output tok_valid, output tok_vc1, output tok_parity);
   modport port(output pend_spike, output empty);
+  // An input slice drives the whole view
+  modport slice(
+      output tok_valid,
+      output tok_vc1,
+      output tok_parity,
+      output pend_spike,
+      output empty
+  );
   modport flush(input tok_valid, input tok_vc1, input tok_parity, input pend_spike, input empty);
 endinterface

@@ -24,12 +24,23 @@ module fa_local_slice
            fa_inj_if.eject                       minj,
            fa_nom_if.alloc                       nom           [NumPorts],
            fa_grant_if.alloc                     grant,
-           fa_ej_if                              ej,
+           fa_ej_if.slice                        ej,
            fa_mq_if.alloc                        mq,
-           fa_tok_if                             tok,
+           fa_tok_if.eject                       tok,
            fa_flush_csr_if.eject                 csr,
     output err_inc_t                             err
 );
+
+  // The local port and the local output stage share these, and a kept slice
+  // boundary takes only a modport, so they are local instances
+  fa_ej_if  ej_local ();
+  fa_tok_if tok_local ();
+
+  assign ej.room = ej_local.room;
+
+  assign tok_local.valid  = tok.valid;
+  assign tok_local.vc1    = '0;
+  assign tok_local.parity = tok.parity;
 
   fa_alloc_local #(
       .SlotsPerVc(SlotsPerVc)
@@ -38,9 +49,9 @@ module fa_local_slice
       .rst_n(rst_n),
       .nom  (nom),
       .grant(grant),
-      .ej   (ej),
+      .ej   (ej_local),
       .mq   (mq),
-      .tok  (tok)
+      .tok  (tok_local)
   );
 
   fa_local_port #(
@@ -59,8 +70,8 @@ module fa_local_slice
       .release_parity(release_parity),
       .link          (link),
       .minj          (minj),
-      .ej            (ej),
-      .tok           (tok),
+      .ej            (ej_local),
+      .tok           (tok_local),
       .csr           (csr),
       .err           (err)
   );

@@ -36,6 +36,18 @@ interface fa_nom_if #(
 
   modport mem(output flit, output vc2_wait);
 
+  // An input slice drives the whole interface
+  modport slice(
+      output valid,
+      output slot,
+      output branch,
+      output vc,
+      output pool,
+      output resp,
+      output flit,
+      output vc2_wait
+  );
+
   modport alloc(
       input valid,
       input slot,

@@ -36,6 +36,9 @@ interface fa_out_if;
       output send_flit
   );
 
+  // An output slice shows its credit state
+  modport slice(output cred_avail, output cred_nonmark, output mark_last);
+
   // Room as the input stages and the flush unit see it
   modport hint(input cred_avail, input cred_nonmark);
   modport flush(input cred_avail);

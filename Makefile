@@ -171,21 +171,19 @@ pnr:
 pnr-check:
 	@syn/pnr/check_pnr.sh $(BUILD)/pnr $(or $(UNIT),$(PNR_UNITS))
 
-# Unit boundary timing of the full router for the layout budgets. The flat make
-# synth netlist keeps no unit boundaries, so the same synthesis is run with the
-# unit hierarchy kept.
-HIER_RESULTS = $(abspath $(BUILD)/syn-hier)/results/asap7/fa_router/base
-.PHONY: pnr-budgets
-pnr-budgets:
+# Synthesis with the slice hierarchy kept, and its slow-corner timing with the
+# critical path of each pipeline cycle (outside CI)
+SLICE_RESULTS = $(abspath $(BUILD)/syn-slices)/results/asap7/fa_router/base
+.PHONY: synth-slices
+synth-slices:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(BUILD)/syn-hier
-	$(MAKE) -C $(BUILD)/syn-hier -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-	  WORK_HOME=$(abspath $(BUILD)/syn-hier) NUM_CORES=$(JOBS) SYNTH_HIERARCHICAL=1 \
-	  SYNTH_MINIMUM_KEEP_SIZE=0 synth
-	FA_NETLIST=$(HIER_RESULTS)/1_2_yosys.v FA_SDC=$(abspath syn/constraint.sdc) \
+	@mkdir -p $(BUILD)/syn-slices
+	$(MAKE) -C $(BUILD)/syn-slices -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config_slices.mk) \
+	  WORK_HOME=$(abspath $(BUILD)/syn-slices) NUM_CORES=$(JOBS) synth
+	FA_NETLIST=$(SLICE_RESULTS)/1_2_yosys.v FA_SDC=$(abspath syn/constraint.sdc) \
 	  FA_WC_LIBS="$$(ls $(ASAP7_LIB)/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_2*.lib.gz \
 	    $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(ASAP7_LIB)/fakeram7_2048x39.lib $(ASAP7_LIB)/fakeregfile_64x64.lib)" \
-	  sta -no_init -exit syn/pnr/budgets.tcl 2>&1 | grep -v "Warning 1212" | tee $(BUILD)/syn-hier/budgets.rpt
+	  sta -no_init -exit syn/slices.tcl 2>&1 | grep -v "Warning 1212" | tee $(BUILD)/syn-slices/timing.rpt
 
 # Netlist checks on the make synth netlist (outside CI): one router test with the
 # cell models, and the control outputs from X in Icarus

@@ -452,7 +452,7 @@ P7 of the design review). The shipped rules, in the last two forms, let a slot
 stay a candidate while an output ignores the slot it granted in the previous
 cycle, move a bank's slot pointer at the nomination so that its next
 nomination asks for another slot, and swap the bank order as the rules below
-say. With them two banks keep every output at 90% or more, and one nomination
+say. With them two banks keep every output at 89% or more, and one nomination
 stays below 75%. A single stream from one input to one output (``make
 alloc-model`` with ``-f`` in ``ALLOC_FLAGS``) fills the output in every cycle.
 The figures below were measured by
@@ -535,45 +535,45 @@ see the outcome in the cycle of the grant and shows what the delay costs.
      - 84.5%
    * - One nomination, P6 and P7
      - 1
-     - 71.0%
-     - 72.0%
-     - 72.5%
-     - 75.6%
-     - 83.0%
+     - 71.3%
+     - 73.4%
+     - 75.4%
+     - 75.0%
+     - 82.2%
    * - One nomination, P6 and P7
      - 2
      - 72.5%
      - 74.6%
-     - 76.3%
-     - 73.4%
-     - 81.7%
+     - 77.3%
+     - 75.8%
+     - 79.2%
    * - One nomination, P6 and P7
      - 3
-     - 71.4%
-     - 73.8%
-     - 77.4%
+     - 74.3%
      - 74.4%
-     - 78.9%
+     - 74.2%
+     - 76.2%
+     - 82.8%
    * - Two banks, P6 and P7
      - 1
-     - 91.7%
-     - 93.1%
-     - 94.4%
-     - 96.1%
-     - 98.7%
+     - 92.8%
+     - 92.9%
+     - 95.9%
+     - 97.0%
+     - 98.3%
    * - Two banks, P6 and P7
      - 2
-     - 93.9%
-     - 90.4%
-     - 96.1%
-     - 95.5%
-     - 99.0%
+     - 93.5%
+     - 91.1%
+     - 94.9%
+     - 97.2%
+     - 97.3%
    * - Two banks, P6 and P7
      - 3
-     - 92.0%
-     - 92.6%
-     - 96.0%
-     - 95.3%
+     - 94.8%
+     - 89.6%
+     - 95.1%
+     - 96.3%
      - 98.4%
 
 An earlier run of the model left the second bank's nomination record
@@ -582,7 +582,7 @@ sometimes kept out of the candidates. It gave east 73.0% on seed 1. The figures
 above are from the corrected model. Over 200,000 measured cycles
 (``make alloc-model ALLOC_WINDOW=200000``) one nomination with the exclusion
 clears 75% by about one point, and two banks with the shipped rules stay at
-91% or more.
+92% or more.
 
 The shipped rules, which the RTL follows, are:
 
@@ -605,11 +605,10 @@ The shipped rules, which the RTL follows, are:
   robin, then an input of that VC round robin, and moves both pointers past the
   grant. A flush token or release marker for the output takes it first.
 * At the nomination the bank's slot pointer of the chosen output moves past
-  the nominated slot. In the cycle after the nomination, a grant moves the
-  bank's output pointer past the first granted output. A miss puts the output
-  pointer on the first nominated output, so that output is tried first again,
-  and when the chosen output did not grant, its slot pointer goes back to the
-  nominated slot.
+  the nominated slot (a VC2 head leaves it alone). In the cycle after the
+  nomination, a grant moves the bank's output pointer past the first granted
+  output. A miss puts the output pointer on the first nominated output, so
+  that output is tried first again.
 * The slot leaves on every output that granted it in that cycle, and it is
   freed with its last branch. Slots of one VC freed in one cycle return their
   credits one per cycle.

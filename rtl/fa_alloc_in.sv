@@ -282,8 +282,6 @@ module fa_alloc_in
   // from the other bank are kept for the order update.
   logic      [NumBanks-1:0]                valid_q;
   logic      [NumBanks-1:0][SlotWidth-1:0] slot_q;
-  bank_vec_t                               pick_q    [NumBanks];
-  port_vec_t                               out_q     [NumBanks];
   port_vec_t                               branch_q  [NumBanks];
   torus_vc_t                               vc_q      [NumBanks];
   logic      [NumBanks-1:0][  VcWidth-1:0] pool_q;
@@ -296,8 +294,6 @@ module fa_alloc_in
       if (!rst_n || !port_on) begin
         valid_q[b]  <= 1'b0;
         slot_q[b]   <= '0;
-        pick_q[b]   <= '0;
-        out_q[b]    <= '0;
         branch_q[b] <= '0;
         vc_q[b]     <= '0;
         pool_q[b]   <= '0;
@@ -305,8 +301,6 @@ module fa_alloc_in
       end else begin
         valid_q[b]  <= chosen_valid[b];
         slot_q[b]   <= chosen_slot[b];
-        pick_q[b]   <= chosen_pick[b];
-        out_q[b]    <= chosen_out[b];
         branch_q[b] <= chosen_branch[b];
         vc_q[b]     <= chosen_vc[b];
         pool_q[b]   <= chosen_pool[b];
@@ -371,9 +365,10 @@ module fa_alloc_in
 
   // Pointer updates. A grant moves the output pointer past the first granted
   // output, and a miss parks it on the first nominated output. The slot pointer
-  // of the chosen output moves past the slot at the nomination, because the
+  // of the chosen output moves past a spike slot at its nomination, because the
   // outcome comes a cycle late and the next nomination should ask for another
-  // slot. When the chosen output misses, its slot pointer goes back to the slot.
+  // slot. The VC2 head leaves the slot pointer alone, so that it does not send
+  // the spikes of its output back to the lowest slots.
   for (genvar b = 0; b < NumBanks; b++) begin : g_pointer
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -388,16 +383,10 @@ module fa_alloc_in
     end
 
     for (genvar o = 0; o < NumPorts; o++) begin : g_out
-      logic missed;
-
-      assign missed = live[b] && out_q[b][o] && !depart[b][o];
-
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           slot_mask_q[b][o] <= '0;
-        end else if (missed) begin
-          slot_mask_q[b][o] <= bank_vec_t'(mask_at(vec_t'(pick_q[b])));
-        end else if (chosen_valid[b] && chosen_out[b][o]) begin
+        end else if (chosen_valid[b] && chosen_out[b][o] && chosen_pool[b] != VcWidth'(Vc2)) begin
           slot_mask_q[b][o] <= bank_vec_t'(mask_after(vec_t'(chosen_pick[b])));
         end
       end

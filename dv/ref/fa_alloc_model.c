@@ -254,7 +254,7 @@ static void input_stage(struct sim *sim, long cycle, struct nomination next[PORT
             next[i][bank].output = chosen_output;
             /* With the review rules the slot pointer moves at the nomination, so
              * the next cycle asks for another slot while this one's outcome is
-             * not known, and a miss puts it back */
+             * not known */
             if (sim->form->review)
                 in->slot_pointer[bank][chosen_output] = (chosen_slot + 1) % SLOTS;
             next[i][bank].outputs = offer[chosen_slot];
@@ -287,8 +287,6 @@ static void apply_grants(struct sim *sim, const struct grant grants[PORTS], unsi
             for (int o = 0; o < PORTS; o++)
                 if (grants[o].input == i && grants[o].bank == bank)
                     sent |= 1u << o;
-            if (sim->form->review && !(sent & (1u << nom->output)))
-                in->slot_pointer[bank][nom->output] = nom->slot;
             if (!sent) {
                 in->output_pointer[bank] = first_from(nom->outputs, in->output_pointer[bank]);
                 continue;

@@ -1,4 +1,4 @@
-// Unit testbench of the multicast allocator and the crossbar
+// Unit testbench of the two-stage allocator, input stages and output stages together
 
 module tb_mc_alloc;
   import fa_pkg::*;
@@ -7,90 +7,136 @@ module tb_mc_alloc;
   localparam int unsigned Vc2Base = 2 * SlotsPerVc;
   localparam int unsigned EjDepth = 4;
   localparam int unsigned MqDepth = 4;
+  localparam int unsigned LocalOut = PortLocal;
 
   // Clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  // Design under test
-  fa_slot_if slot[NumPorts] ();
-  fa_out_if  out [NumTorus] ();
-  fa_ej_if   ej ();
-  fa_mq_if   mq ();
-  fa_tok_if  tok ();
-  fa_xbar_if xbar ();
+  // Design under test, wired as in the slices
+  fa_slot_if  slot [NumPorts] ();
+  fa_nom_if   nom  [NumPorts] ();
+  fa_grant_if grant[NumPorts] ();
+  fa_out_if   out  [NumTorus] ();
+  fa_ej_if    ej ();
+  fa_mq_if    mq ();
+  fa_tok_if   tok ();
+  cfg_t       cfg;
 
-  fa_mc_alloc u_mc_alloc (
+  for (genvar i = 0; i < NumPorts; i++) begin : g_in
+    fa_alloc_in #(
+        .PortId(i)
+    ) u_alloc_in (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .slot (slot[i]),
+        .nom  (nom[i]),
+        .grant(grant),
+        .out  (out),
+        .ej   (ej),
+        .mq   (mq)
+    );
+  end
+
+  for (genvar o = 0; o < NumTorus; o++) begin : g_out
+    fa_alloc_out #(
+        .PortId(o)
+    ) u_alloc_out (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .cfg  (cfg),
+        .nom  (nom),
+        .grant(grant[o]),
+        .out  (out[o]),
+        .tok  (tok)
+    );
+  end
+
+  fa_alloc_local u_alloc_local (
       .clk  (clk),
       .rst_n(rst_n),
-      .slot (slot),
-      .out  (out),
+      .nom  (nom),
+      .grant(grant[PortLocal]),
       .ej   (ej),
       .mq   (mq),
-      .tok  (tok),
-      .xbar (xbar)
-  );
-
-  fa_crossbar u_crossbar (
-      .xbar(xbar),
-      .slot(slot),
-      .out (out),
-      .ej  (ej),
-      .mq  (mq)
+      .tok  (tok)
   );
 
   // Values seen by the design, changed only at the rising edge
-  logic [NumPorts-1:0][NumSlots-1:0][NumPorts-1:0] drv_pend;
-  logic [NumPorts-1:0][NumSlots-1:0][NumTorus-1:0] drv_vc1;
-  logic [NumPorts-1:0]                             drv_vc2_resp;
-  logic [FlitWidth-1:0]                            drv_flit     [NumPorts][NumSlots];
-  logic [NumTorus-1:0][NumVcs-1:0]                 drv_avail;
-  logic [NumTorus-1:0]                             drv_nonmark;
-  logic [NumTorus-1:0]                             drv_mark_last;
-  logic                                            drv_ej_room;
-  logic                                            drv_mq_room;
-  logic [NumPorts-1:0]                             drv_tok;
+  logic [NumPorts-1:0][NumSlots-1:0][NumPorts-1:0]   drv_pend;
+  logic [NumPorts-1:0][NumSlots-1:0][NumTorus-1:0]   drv_vc1;
+  logic [NumPorts-1:0]                               drv_vc2_resp;
+  logic [NumPorts-1:0][NumPorts-1:0]                 drv_vc2_wait;
+  logic [FlitWidth-1:0]                              drv_flit     [NumPorts][NumSlots];
+  logic [NumPorts-1:0][NumBanks-1:0][FlitWidth-1:0]  drv_read;
+  logic [NumTorus-1:0][NumVcs-1:0]                   drv_avail;
+  logic [NumTorus-1:0]                               drv_nonmark;
+  logic [NumTorus-1:0]                               drv_mark_last;
+  logic                                              drv_ej_room;
+  logic                                              drv_mq_room;
+  logic [NumPorts-1:0]                               drv_tok;
+  logic [NumTorus-1:0][CreditWidth-1:0]              drv_init_credits;
 
-  // Next values, computed at the falling edge
-  logic [NumPorts-1:0][NumSlots-1:0][NumPorts-1:0] nxt_pend;
-  logic [NumPorts-1:0][NumSlots-1:0][NumTorus-1:0] nxt_vc1;
-  logic [NumPorts-1:0]                             nxt_vc2_resp;
-  logic [FlitWidth-1:0]                            nxt_flit     [NumPorts][NumSlots];
-  logic [NumTorus-1:0][NumVcs-1:0]                 nxt_avail;
-  logic [NumTorus-1:0]                             nxt_nonmark;
-  logic [NumTorus-1:0]                             nxt_mark_last;
-  logic                                            nxt_ej_room;
-  logic                                            nxt_mq_room;
-  logic [NumPorts-1:0]                             nxt_tok;
+  // Next values, computed from the model at the rising edge
+  logic [NumPorts-1:0][NumSlots-1:0][NumPorts-1:0]   nxt_pend;
+  logic [NumPorts-1:0][NumSlots-1:0][NumTorus-1:0]   nxt_vc1;
+  logic [NumPorts-1:0]                               nxt_vc2_resp;
+  logic [NumPorts-1:0][NumPorts-1:0]                 nxt_vc2_wait;
+  logic [FlitWidth-1:0]                              nxt_flit     [NumPorts][NumSlots];
+  logic [NumTorus-1:0][NumVcs-1:0]                   nxt_avail;
+  logic [NumTorus-1:0]                               nxt_nonmark;
+  logic [NumTorus-1:0]                               nxt_mark_last;
+  logic                                              nxt_ej_room;
+  logic                                              nxt_mq_room;
+  logic [NumPorts-1:0]                               nxt_tok;
+  logic [NumTorus-1:0][CreditWidth-1:0]              nxt_init_credits;
 
   // Design outputs
-  logic [NumPorts-1:0]                             sel_valid;
-  logic [NumPorts-1:0][SlotWidth-1:0]              sel_slot;
-  logic [NumPorts-1:0][NumPorts-1:0]               depart;
-  logic [NumPorts-1:0]                             bubble;
-  logic [NumTorus-1:0]                             send_valid;
-  logic [NumTorus-1:0][VcWidth-1:0]                send_vc;
-  logic [NumTorus-1:0][FlitWidth-1:0]              send_flit;
+  logic [NumPorts-1:0][NumBanks-1:0]                 rd_valid;
+  logic [NumPorts-1:0][NumBanks-1:0][SlotWidth-1:0]  rd_slot;
+  logic [NumPorts-1:0][NumBanks-1:0]                 sel_valid;
+  logic [NumPorts-1:0][NumBanks-1:0][SlotWidth-1:0]  sel_slot;
+  logic [NumPorts-1:0][NumBanks-1:0][NumPorts-1:0]   depart;
+  logic [NumPorts-1:0]                               bubble;
+  logic [NumPorts-1:0][NumBanks-1:0]                 nom_valid;
+  logic [NumPorts-1:0][NumBanks-1:0][SlotWidth-1:0]  nom_slot;
+  logic [NumPorts-1:0][NumBanks-1:0][NumPorts-1:0]   nom_branch;
+  logic [NumPorts-1:0][NumPorts-1:0]                 grant_bits;
+  logic [NumPorts-1:0]                               grant_mark;
+  logic [NumTorus-1:0]                               send_valid;
+  logic [NumTorus-1:0][VcWidth-1:0]                  send_vc;
+  logic [NumTorus-1:0][FlitWidth-1:0]                send_flit;
+  logic [NumTorus-1:0]                               enter_wait;
 
   for (genvar i = 0; i < NumPorts; i++) begin : g_slot
     assign slot[i].pend     = drv_pend[i];
     assign slot[i].vc1      = drv_vc1[i];
     assign slot[i].vc2_resp = drv_vc2_resp[i];
-    assign slot[i].sel_flit = drv_flit[i][slot[i].sel_slot];
+    assign slot[i].port_on  = 1'b1;
+    assign nom[i].flit      = drv_read[i];
+    assign nom[i].vc2_wait  = drv_vc2_wait[i];
+    assign rd_valid[i]      = slot[i].rd_valid;
+    assign rd_slot[i]       = slot[i].rd_slot;
     assign sel_valid[i]     = slot[i].sel_valid;
     assign sel_slot[i]      = slot[i].sel_slot;
     assign depart[i]        = slot[i].depart;
     assign bubble[i]        = slot[i].bubble;
+    assign nom_valid[i]     = nom[i].valid;
+    assign nom_slot[i]      = nom[i].slot;
+    assign nom_branch[i]    = nom[i].branch;
+    assign grant_bits[i]    = grant[i].grant;
+    assign grant_mark[i]    = grant[i].mark;
   end
 
-  for (genvar o = 0; o < NumTorus; o++) begin : g_out
+  for (genvar o = 0; o < NumTorus; o++) begin : g_cred
     assign out[o].cred_avail   = drv_avail[o];
     assign out[o].cred_nonmark = drv_nonmark[o];
-    assign out[o].mark_last = drv_mark_last[o];
+    assign out[o].mark_last    = drv_mark_last[o];
     assign send_valid[o]       = out[o].send_valid;
     assign send_vc[o]          = out[o].send_vc;
     assign send_flit[o]        = out[o].send_flit;
+    assign enter_wait[o]       = out[o].enter_wait;
   end
 
   assign ej.room    = drv_ej_room;
@@ -98,6 +144,18 @@ module tb_mc_alloc;
   assign tok.valid  = drv_tok;
   assign tok.vc1    = '0;
   assign tok.parity = 1'b0;
+
+  // Tile (1, 1) of a 4 by 4 torus with every port enabled, so no link is a dateline
+  always_comb begin
+    cfg              = '0;
+    cfg.enable       = 1'b1;
+    cfg.my_x         = CoordWidth'(1);
+    cfg.my_y         = CoordWidth'(1);
+    cfg.width_m1     = CoordWidth'(3);
+    cfg.height_m1    = CoordWidth'(3);
+    cfg.port_en      = '1;
+    cfg.init_credits = drv_init_credits;
+  end
 
   // Test control
   string       test_name;
@@ -109,17 +167,19 @@ module tb_mc_alloc;
   logic [63:0] rng_state;
 
   // Slot model per input
-  bit                   occupied[NumPorts][NumSlots];
-  logic [NumPorts-1:0]  pend_m  [NumPorts][NumSlots];
-  logic [NumTorus-1:0]  vc1_m   [NumPorts][NumSlots];
-  logic [FlitWidth-1:0] flit_m  [NumPorts][NumSlots];
-  int                   vc2_head [NumPorts];
-  int                   vc2_count[NumPorts];
+  bit                   occupied [NumPorts][NumSlots];
+  int                   freed_at [NumPorts][NumSlots];
+  logic [NumPorts-1:0]  pend_m   [NumPorts][NumSlots];
+  logic [NumTorus-1:0]  vc1_m    [NumPorts][NumSlots];
+  logic [FlitWidth-1:0] flit_m   [NumPorts][NumSlots];
+  int                   vc2_queue[NumPorts][$];
 
   // Output, ejection and management queue model
   int credits     [NumTorus][NumVcs];
   int init_credits[NumTorus];
+  bit auto_return [NumTorus][NumVcs];
   bit mark        [NumTorus];
+  bit serving     [NumTorus];
   int ej_count;
   int mq_count;
   int ej_pop_percent;
@@ -136,24 +196,39 @@ module tb_mc_alloc;
   } credit_return_t;
   credit_return_t returns[$];
 
-  // Per-cycle record of departures
-  bit                  dep_valid[NumPorts];
-  int                  dep_slot [NumPorts];
-  logic [NumPorts-1:0] dep_mask [NumPorts];
-  logic [FlitWidth-1:0] dep_flit[NumPorts];
+  // Per-cycle record of departures: input, bank and slot of each output's grant
+  int                  owner_in  [NumPorts];
+  int                  owner_bank[NumPorts];
+  int                  owner_slot[NumPorts];
+  bit                  dep_valid [NumPorts][NumBanks];
+  int                  dep_slot  [NumPorts][NumBanks];
+  logic [NumPorts-1:0] dep_mask  [NumPorts][NumBanks];
+
+  // State of the previous cycle
+  logic [NumPorts-1:0][NumBanks-1:0]                 prev_rd_valid;
+  logic [NumPorts-1:0][NumBanks-1:0][SlotWidth-1:0]  prev_rd_slot;
+  logic [NumPorts-1:0]                               prev_pend [NumPorts][NumSlots];
+  logic [NumPorts-1:0]                               prev_hint [NumPorts][NumSlots];
+  int                                                prev_owner_in  [NumPorts];
+  int                                                prev_owner_slot[NumPorts];
+  logic [NumTorus-1:0]                               prev_entering;
 
   // Statistics
   int unsigned serial;
-  int          busy        [NumPorts];
-  int          served      [NumPorts][NumPorts];
-  int          wait_count  [NumPorts][NumSlots][NumPorts];
-  int          vc2_in_seq  [NumPorts];
-  int          vc2_out_seq [NumPorts];
+  int          busy       [NumPorts];
+  int          served     [NumPorts][NumPorts];
+  int          wait_count [NumPorts][NumSlots][NumPorts];
+  int          idle_count [NumPorts];
+  int          vc2_in_seq [NumPorts];
+  int          vc2_out_seq[NumPorts];
   int          cov_multicast;
+  int          cov_two_banks;
+  int          cov_ignored;
   int          cov_mark_taken;
   int          cov_mark_refused;
+  int          cov_serving_straight;
   int          cov_token_block;
-  int          cov_ride_along;
+  int          cov_enter_wait;
 
   // Random numbers
   function automatic logic [31:0] rand32();
@@ -175,7 +250,7 @@ module tb_mc_alloc;
   task automatic fail(string reason);
     if (!finished) begin
       finished = 1'b1;
-      $display("TEST FAILED: %s: %s", test_name, reason);
+      $display("TEST FAILED: %s: cycle %0d: %s", test_name, cycle, reason);
       $stop;
     end
   endtask
@@ -186,7 +261,7 @@ module tb_mc_alloc;
     $finish;
   endtask
 
-  // Branch eligibility
+  // Branch rules
   function automatic bit straight(int in_port, int out_port);
     case (in_port)
       PortEast:  return out_port == PortWest;
@@ -203,13 +278,24 @@ module tb_mc_alloc;
     return s / PoolSlots;
   endfunction
 
-  function automatic bit eligible(int i, int s, int o);
+  // Room of a branch by the values driven in this cycle, without the token
+  function automatic bit has_room(int i, int s, int o);
     int v;
-    if (!drv_pend[i][s][o] || drv_tok[o]) return 1'b0;
     v = branch_vc(i, s, o);
-    if (o == PortLocal) return (v == 2) ? (drv_vc2_resp[i] || drv_mq_room) : drv_ej_room;
+    if (o == LocalOut) return (v == 2) ? (is_response(drv_flit[i][s]) || drv_mq_room) : drv_ej_room;
     if (v < 2) return drv_avail[o][v];
     return straight(i, o) ? drv_avail[o][2] : drv_nonmark[o];
+  endfunction
+
+  function automatic logic [NumPorts-1:0] room_mask(int i, int s);
+    logic [NumPorts-1:0] mask;
+    mask = '0;
+    for (int o = 0; o < NumPorts; o++) mask[o] = drv_pend[i][s][o] && has_room(i, s, o);
+    return mask;
+  endfunction
+
+  function automatic bit eligible(int i, int s, int o);
+    return drv_pend[i][s][o] && !drv_tok[o] && has_room(i, s, o);
   endfunction
 
   // Flits
@@ -230,12 +316,39 @@ module tb_mc_alloc;
     return flit;
   endfunction
 
-  // Slot writes
-  function automatic int free_slot(int i, int pool);
-    for (int index = 0; index < PoolSlots; index++) begin
-      if (!occupied[i][pool*PoolSlots+index]) return pool * PoolSlots + index;
+  // Slot writes. A slot freed at an edge is not written at the next one,
+  // because the input port's free vector is a register.
+  function automatic bit slot_free(int i, int s);
+    return !occupied[i][s] && freed_at[i][s] < cycle;
+  endfunction
+
+  function automatic int free_in_bank(int i, int pool, int bank);
+    for (int s = pool * PoolSlots + bank; s < (pool + 1) * PoolSlots; s += 2) begin
+      if (slot_free(i, s)) return s;
     end
     return -1;
+  endfunction
+
+  // Lowest free slot of the pool in the bank with fewer occupied slots
+  function automatic int free_slot(int i, int pool);
+    int used[NumBanks];
+    int first[NumBanks];
+    used[0] = 0;
+    used[1] = 0;
+    for (int s = 0; s < NumSlots; s++) if (occupied[i][s]) used[s%2]++;
+    first[0] = free_in_bank(i, pool, 0);
+    first[1] = free_in_bank(i, pool, 1);
+    if (first[0] < 0) return first[1];
+    if (first[1] < 0) return first[0];
+    return (used[1] < used[0]) ? first[1] : first[0];
+  endfunction
+
+  function automatic void fill_slot(int i, int s, logic [NumPorts-1:0] branches,
+                                    logic [NumTorus-1:0] vc1, logic [FlitWidth-1:0] flit);
+    occupied[i][s] = 1'b1;
+    pend_m[i][s]   = branches;
+    vc1_m[i][s]    = vc1;
+    flit_m[i][s]   = flit;
   endfunction
 
   function automatic bit put_spike(int i, int pool, logic [NumPorts-1:0] branches,
@@ -243,28 +356,32 @@ module tb_mc_alloc;
     int s;
     s = free_slot(i, pool);
     if (s < 0 || branches == '0) return 1'b0;
-    occupied[i][s] = 1'b1;
-    pend_m[i][s]   = branches;
-    vc1_m[i][s]    = vc1;
-    flit_m[i][s]   = make_spike();
+    fill_slot(i, s, branches, vc1, make_spike());
     return 1'b1;
   endfunction
 
-  function automatic bit put_mgmt(int i, int o, bit response);
+  function automatic int put_spike_bank(int i, int pool, int bank, logic [NumPorts-1:0] branches,
+                                        logic [NumTorus-1:0] vc1);
     int s;
-    if (vc2_count[i] == PoolSlots) return 1'b0;
-    s = Vc2Base + (vc2_head[i] + vc2_count[i]) % PoolSlots;
-    vc2_count[i]++;
-    occupied[i][s] = 1'b1;
-    pend_m[i][s]   = NumPorts'(1) << o;
-    vc1_m[i][s]    = '0;
-    flit_m[i][s]   = make_mgmt(i, response);
-    return 1'b1;
+    s = free_in_bank(i, pool, bank);
+    if (s < 0 || branches == '0) return -1;
+    fill_slot(i, s, branches, vc1, make_spike());
+    return s;
   endfunction
 
+  function automatic int put_mgmt(int i, int o, bit response);
+    int s;
+    s = free_slot(i, 2);
+    if (s < 0) return -1;
+    fill_slot(i, s, NumPorts'(1) << o, '0, make_mgmt(i, response));
+    vc2_queue[i].push_back(s);
+    return s;
+  endfunction
+
+  // Only the oldest VC2 slot shows its branches
   function automatic logic [NumPorts-1:0] exposed_pend(int i, int s);
     if (!occupied[i][s]) return '0;
-    if (s >= Vc2Base && s != Vc2Base + vc2_head[i]) return '0;
+    if (s >= Vc2Base && (vc2_queue[i].size() == 0 || vc2_queue[i][0] != s)) return '0;
     return pend_m[i][s];
   endfunction
 
@@ -282,14 +399,17 @@ module tb_mc_alloc;
         vc1_m[i][s]    = '0;
         flit_m[i][s]   = '0;
       end
-      vc2_head[i]  = 0;
-      vc2_count[i] = 0;
-      tok_m[i]     = 1'b0;
+      vc2_queue[i].delete();
+      tok_m[i] = 1'b0;
     end
     for (int o = 0; o < NumTorus; o++) begin
       init_credits[o] = MaxCredits;
-      for (int v = 0; v < NumVcs; v++) credits[o][v] = MaxCredits;
-      mark[o] = 1'b0;
+      for (int v = 0; v < NumVcs; v++) begin
+        credits[o][v]     = MaxCredits;
+        auto_return[o][v] = 1'b1;
+      end
+      mark[o]    = 1'b0;
+      serving[o] = 1'b0;
     end
     returns.delete();
     ej_count       = 0;
@@ -303,7 +423,8 @@ module tb_mc_alloc;
   task automatic set_credits(int o, int count, bit marked);
     init_credits[o] = count;
     for (int v = 0; v < NumVcs; v++) credits[o][v] = count;
-    mark[o] = marked;
+    mark[o]    = marked;
+    serving[o] = 1'b0;
   endtask
 
   // Drive values from the model
@@ -314,243 +435,345 @@ module tb_mc_alloc;
         nxt_vc1[i][s]  = vc1_m[i][s];
         nxt_flit[i][s] = flit_m[i][s];
       end
-      nxt_vc2_resp[i] = vc2_count[i] != 0 && flit_m[i][Vc2Base+vc2_head[i]][63];
-      nxt_tok[i]      = tok_m[i];
+      if (vc2_queue[i].size() != 0) begin
+        nxt_vc2_resp[i] = is_response(flit_m[i][vc2_queue[i][0]]);
+        nxt_vc2_wait[i] = pend_m[i][vc2_queue[i][0]];
+      end else begin
+        nxt_vc2_resp[i] = 1'b0;
+        nxt_vc2_wait[i] = '0;
+      end
+      nxt_tok[i] = tok_m[i];
     end
     for (int o = 0; o < NumTorus; o++) begin
       for (int v = 0; v < NumVcs; v++) nxt_avail[o][v] = credits[o][v] != 0;
-      nxt_nonmark[o] = credits[o][2] > int'(mark[o]);
-      nxt_mark_last[o] = mark[o] && credits[o][2] == 1;
+      nxt_nonmark[o]      = credits[o][2] > int'(mark[o] || serving[o]);
+      nxt_mark_last[o]    = mark[o] && credits[o][2] == 1;
+      nxt_init_credits[o] = CreditWidth'(init_credits[o]);
     end
     nxt_ej_room = ej_count < EjDepth;
     nxt_mq_room = mq_count < MqDepth;
   endtask
 
+  // The slot memories read the words of this cycle's nominations at the edge
   task automatic drive();
-    drv_pend     <= nxt_pend;
-    drv_vc1      <= nxt_vc1;
-    drv_vc2_resp <= nxt_vc2_resp;
-    drv_flit     <= nxt_flit;
-    drv_avail    <= nxt_avail;
-    drv_nonmark  <= nxt_nonmark;
-    drv_mark_last <= nxt_mark_last;
-    drv_ej_room  <= nxt_ej_room;
-    drv_mq_room  <= nxt_mq_room;
-    drv_tok      <= nxt_tok;
+    for (int i = 0; i < NumPorts; i++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (prev_rd_valid[i][b] && int'(prev_rd_slot[i][b]) < NumSlots)
+          drv_read[i][b] <= drv_flit[i][prev_rd_slot[i][b]];
+      end
+    end
+    drv_pend         <= nxt_pend;
+    drv_vc1          <= nxt_vc1;
+    drv_vc2_resp     <= nxt_vc2_resp;
+    drv_vc2_wait     <= nxt_vc2_wait;
+    drv_flit         <= nxt_flit;
+    drv_avail        <= nxt_avail;
+    drv_nonmark      <= nxt_nonmark;
+    drv_mark_last    <= nxt_mark_last;
+    drv_ej_room      <= nxt_ej_room;
+    drv_mq_room      <= nxt_mq_room;
+    drv_tok          <= nxt_tok;
+    drv_init_credits <= nxt_init_credits;
   endtask
 
   // Checks of one cycle
   task automatic check_cycle();
-    bit                  elig       [NumPorts][NumSlots][NumPorts];
-    logic [NumPorts-1:0] requesters [NumPorts];
-    logic [NumVcs-1:0]   vcs_wanted [NumPorts];
-    bit                  any_eligible;
+    bit                  elig    [NumPorts][NumSlots][NumPorts];
+    logic [NumPorts-1:0] hint    [NumPorts][NumSlots];
+    bit                  waiting [NumPorts];
+    logic [NumTorus-1:0] entering;
     bit                  expect_bubble;
-    int                  owner;
+    bit                  expect_mark;
     int                  s;
     int                  v;
 
-    any_eligible = 1'b0;
-    for (int o = 0; o < NumPorts; o++) begin
-      requesters[o] = '0;
-      vcs_wanted[o] = '0;
-    end
+    for (int o = 0; o < NumPorts; o++) waiting[o] = 1'b0;
     for (int i = 0; i < NumPorts; i++) begin
       for (int t = 0; t < NumSlots; t++) begin
+        hint[i][t] = room_mask(i, t);
         for (int o = 0; o < NumPorts; o++) begin
           elig[i][t][o] = eligible(i, t, o);
-          if (elig[i][t][o]) begin
-            requesters[o][i] = 1'b1;
-            vcs_wanted[o][branch_vc(i, t, o)] = 1'b1;
-            any_eligible = 1'b1;
-          end
+          if (elig[i][t][o]) waiting[o] = 1'b1;
         end
       end
     end
 
-    // Selections and departures
+    // Nominations of this cycle, seen as the slot memory read addresses
     for (int i = 0; i < NumPorts; i++) begin
-      if (!sel_valid[i]) continue;
-      s = int'(sel_slot[i]);
-      if (s >= NumSlots) begin
-        fail($sformatf("input %0d selected slot %0d out of range", i, s));
-        return;
-      end
-      if (drv_pend[i][s] == '0) begin
-        fail($sformatf("input %0d selected slot %0d with no pending branch", i, s));
-        return;
-      end
-      if (depart[i] == '0) begin
-        fail($sformatf("input %0d selected slot %0d with an empty depart", i, s));
-        return;
-      end
-      if ((depart[i] & ~drv_pend[i][s]) != '0) begin
-        fail($sformatf("input %0d slot %0d depart %b outside pending %b", i, s, depart[i],
-                       drv_pend[i][s]));
-        return;
-      end
-      for (int o = 0; o < NumPorts; o++) begin
-        if (depart[i][o] && !elig[i][s][o]) begin
-          fail($sformatf("input %0d slot %0d left on output %0d on VC%0d while not eligible (token %0b, credits %b, nonmark %0b, ej room %0b, mq room %0b)",
-                         i, s, o, branch_vc(i, s, o), drv_tok[o],
-                         (o < NumTorus) ? drv_avail[o] : 3'b0,
-                         (o < NumTorus) ? drv_nonmark[o] : 1'b0, drv_ej_room, drv_mq_room));
+      for (int b = 0; b < NumBanks; b++) begin
+        if (!rd_valid[i][b]) continue;
+        s = int'(rd_slot[i][b]);
+        if (s >= NumSlots || s % 2 != b) begin
+          fail($sformatf("input %0d bank %0d reads slot %0d, not a slot of its bank", i, b, s));
+          return;
+        end
+        if (hint[i][s] == '0) begin
+          fail($sformatf("input %0d bank %0d nominates slot %0d, pending %b, which has no branch with room",
+                         i, b, s, drv_pend[i][s]));
           return;
         end
       end
-      expect_bubble = 1'b0;
-      if (s >= Vc2Base) begin
-        for (int o = 0; o < NumTorus; o++) begin
-          if (depart[i][o] && straight(i, o) && !drv_nonmark[o]) expect_bubble = 1'b1;
+    end
+
+    // Nomination registers
+    for (int i = 0; i < NumPorts; i++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (nom_valid[i][b] !== prev_rd_valid[i][b] ||
+            (nom_valid[i][b] && nom_slot[i][b] !== prev_rd_slot[i][b])) begin
+          fail($sformatf("input %0d bank %0d nomination register %0b slot %0d, last cycle's read %0b slot %0d",
+                         i, b, nom_valid[i][b], nom_slot[i][b], prev_rd_valid[i][b],
+                         prev_rd_slot[i][b]));
+          return;
+        end
+        if (!nom_valid[i][b]) continue;
+        s = int'(nom_slot[i][b]);
+        if (nom_branch[i][b] == '0 || (nom_branch[i][b] & ~prev_hint[i][s]) != '0) begin
+          fail($sformatf("input %0d bank %0d nominates slot %0d for %b, last cycle it had branches %b with room %b",
+                         i, b, s, nom_branch[i][b], prev_pend[i][s], prev_hint[i][s]));
+          return;
         end
       end
-      if (bubble[i] !== expect_bubble) begin
-        fail($sformatf("input %0d slot %0d bubble %0b, expected %0b", i, s, bubble[i],
-                       expect_bubble));
+      if (nom_valid[i] == '1 && (nom_branch[i][0] & nom_branch[i][1]) != '0) begin
+        fail($sformatf("input %0d banks nominate overlapping outputs %b and %b", i,
+                       nom_branch[i][0], nom_branch[i][1]));
         return;
       end
     end
 
-    // Crossbar routing and the one-input-per-output rule
-    for (int o = 0; o < NumPorts; o++) begin
-      owner = -1;
-      for (int i = 0; i < NumPorts; i++) begin
-        if (sel_valid[i] && depart[i][o]) begin
-          if (owner >= 0) begin
-            fail($sformatf("inputs %0d and %0d both left on output %0d", owner, i, o));
+    // Departures: last cycle's nomination, still pending, with room now
+    for (int i = 0; i < NumPorts; i++) begin
+      expect_bubble = 1'b0;
+      for (int b = 0; b < NumBanks; b++) begin
+        dep_valid[i][b] = sel_valid[i][b] && depart[i][b] != '0;
+        dep_slot[i][b]  = int'(sel_slot[i][b]);
+        dep_mask[i][b]  = dep_valid[i][b] ? depart[i][b] : '0;
+        if (!dep_valid[i][b]) continue;
+        s = dep_slot[i][b];
+        if (s >= NumSlots || s % 2 != b) begin
+          fail($sformatf("input %0d bank %0d departs slot %0d, not a slot of its bank", i, b, s));
+          return;
+        end
+        if (!prev_rd_valid[i][b] || int'(prev_rd_slot[i][b]) != s) begin
+          fail($sformatf("input %0d bank %0d slot %0d departs without a nomination in the previous cycle",
+                         i, b, s));
+          return;
+        end
+        if ((depart[i][b] & ~nom_branch[i][b]) != '0) begin
+          fail($sformatf("input %0d slot %0d departs on %b, nominated for %b", i, s, depart[i][b],
+                         nom_branch[i][b]));
+          return;
+        end
+        if ((depart[i][b] & ~drv_pend[i][s]) != '0) begin
+          fail($sformatf("input %0d slot %0d departs on %b outside its pending branches %b", i, s,
+                         depart[i][b], drv_pend[i][s]));
+          return;
+        end
+        for (int o = 0; o < NumPorts; o++) begin
+          if (!depart[i][b][o]) continue;
+          if (!elig[i][s][o]) begin
+            fail($sformatf("input %0d slot %0d left on output %0d on VC%0d without room (token %0b, credits %b, nonmark %0b, ej room %0b, mq room %0b)",
+                           i, s, o, branch_vc(i, s, o), drv_tok[o],
+                           (o < NumTorus) ? drv_avail[o] : 3'b0,
+                           (o < NumTorus) ? drv_nonmark[o] : 1'b0, drv_ej_room, drv_mq_room));
             return;
           end
-          owner = i;
+          if (prev_owner_in[o] == i && prev_owner_slot[o] == s) begin
+            fail($sformatf("output %0d granted input %0d slot %0d in two cycles in a row", o, i, s));
+            return;
+          end
+          if (s >= Vc2Base && o < NumTorus && straight(i, o) && drv_mark_last[o])
+            expect_bubble = 1'b1;
         end
       end
-      if (xbar.valid[o] !== (owner >= 0)) begin
-        fail($sformatf("xbar.valid[%0d] %0b with departing input %0d", o, xbar.valid[o], owner));
+      if (dep_valid[i][0] && dep_valid[i][1] && (dep_mask[i][0] & dep_mask[i][1]) != '0) begin
+        fail($sformatf("input %0d banks depart on overlapping outputs %b and %b", i,
+                       dep_mask[i][0], dep_mask[i][1]));
         return;
       end
-      if (owner < 0) continue;
-      if (int'(xbar.src[o]) != owner) begin
-        fail($sformatf("xbar.src[%0d] is %0d, departing input %0d", o, xbar.src[o], owner));
+      if (bubble[i] !== expect_bubble) begin
+        fail($sformatf("input %0d bubble %0b, expected %0b (departures %b %b)", i, bubble[i],
+                       expect_bubble, dep_mask[i][0], dep_mask[i][1]));
         return;
       end
-      s = int'(sel_slot[owner]);
-      v = branch_vc(owner, s, o);
-      if (o < NumTorus) begin
-        if (int'(xbar.vc[o]) != v) begin
-          fail($sformatf("xbar.vc[%0d] is %0d, branch of input %0d slot %0d is on VC%0d", o,
-                         xbar.vc[o], owner, s, v));
-          return;
+    end
+
+    // One input per output, the grant lines and the column
+    for (int o = 0; o < NumPorts; o++) begin
+      logic [NumPorts-1:0] expect_grant;
+      owner_in[o]   = -1;
+      owner_bank[o] = -1;
+      owner_slot[o] = -1;
+      expect_grant  = '0;
+      for (int i = 0; i < NumPorts; i++) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          if (!dep_mask[i][b][o]) continue;
+          if (owner_in[o] >= 0) begin
+            fail($sformatf("inputs %0d and %0d both left on output %0d", owner_in[o], i, o));
+            return;
+          end
+          owner_in[o]     = i;
+          owner_bank[o]   = b;
+          owner_slot[o]   = dep_slot[i][b];
+          expect_grant[i] = 1'b1;
         end
+      end
+      expect_mark = owner_in[o] >= 0 && o < NumTorus && owner_slot[o] >= Vc2Base &&
+                    straight(owner_in[o], o) && drv_mark_last[o];
+      if (grant_bits[o] !== expect_grant || grant_mark[o] !== expect_mark) begin
+        fail($sformatf("output %0d grant %b mark %0b, departures give %b mark %0b", o,
+                       grant_bits[o], grant_mark[o], expect_grant, expect_mark));
+        return;
       end
     end
 
     for (int o = 0; o < NumTorus; o++) begin
-      if (send_valid[o] !== xbar.valid[o]) begin
-        fail($sformatf("out[%0d].send_valid %0b, xbar.valid %0b", o, send_valid[o],
-                       xbar.valid[o]));
+      logic [FlitWidth-1:0] flit;
+      if (send_valid[o] !== (owner_in[o] >= 0)) begin
+        fail($sformatf("output %0d send_valid %0b with departing input %0d", o, send_valid[o],
+                       owner_in[o]));
         return;
       end
-      if (!send_valid[o]) continue;
-      s = int'(sel_slot[xbar.src[o]]);
-      if (send_vc[o] !== xbar.vc[o] || send_flit[o] !== drv_flit[xbar.src[o]][s]) begin
-        fail($sformatf("out[%0d] carries VC%0d flit %h, expected VC%0d flit %h of input %0d slot %0d",
-                       o, send_vc[o], send_flit[o], xbar.vc[o], drv_flit[xbar.src[o]][s],
-                       xbar.src[o], s));
+      if (owner_in[o] < 0) continue;
+      flit = drv_flit[owner_in[o]][owner_slot[o]];
+      v    = branch_vc(owner_in[o], owner_slot[o], o);
+      if (int'(send_vc[o]) != v || send_flit[o] !== flit) begin
+        fail($sformatf("output %0d carries VC%0d flit %h, expected VC%0d flit %h of input %0d slot %0d",
+                       o, send_vc[o], send_flit[o], v, flit, owner_in[o], owner_slot[o]));
         return;
       end
     end
 
     begin
-      bit expect_ej;
-      bit expect_mq;
+      bit                   expect_ej;
+      bit                   expect_mq;
       logic [FlitWidth-1:0] local_flit;
       expect_ej  = 1'b0;
       expect_mq  = 1'b0;
       local_flit = '0;
-      if (xbar.valid[PortLocal]) begin
-        s          = int'(sel_slot[xbar.src[PortLocal]]);
-        local_flit = drv_flit[xbar.src[PortLocal]][s];
+      if (owner_in[LocalOut] >= 0) begin
+        s          = owner_slot[LocalOut];
+        local_flit = drv_flit[owner_in[LocalOut]][s];
         expect_ej  = s < Vc2Base;
         expect_mq  = s >= Vc2Base;
       end
       if (ej.push_valid !== expect_ej || (expect_ej && ej.push_flit !== local_flit)) begin
-        fail($sformatf("ej push %0b flit %h, expected %0b flit %h", ej.push_valid,
-                       ej.push_flit, expect_ej, local_flit));
+        fail($sformatf("ej push %0b flit %h, expected %0b flit %h", ej.push_valid, ej.push_flit,
+                       expect_ej, local_flit));
         return;
       end
       if (mq.push_valid !== expect_mq || (expect_mq && mq.push_flit !== local_flit)) begin
-        fail($sformatf("mq push %0b flit %h, expected %0b flit %h", mq.push_valid,
-                       mq.push_flit, expect_mq, local_flit));
+        fail($sformatf("mq push %0b flit %h, expected %0b flit %h", mq.push_valid, mq.push_flit,
+                       expect_mq, local_flit));
         return;
       end
     end
 
-    // Progress: an output with requesters grants one of them, and a granted input departs
-    if (any_eligible && sel_valid == '0) begin
-      fail("eligible branches exist but no input departs");
-      return;
-    end
+    // An output with a live nomination that has room grants one
     for (int o = 0; o < NumPorts; o++) begin
+      int live_in;
+      live_in = -1;
       for (int i = 0; i < NumPorts; i++) begin
-        if (requesters[o] == (NumPorts'(1) << i) && !sel_valid[i]) begin
-          fail($sformatf("input %0d is the only requester of output %0d but does not depart",
-                         i, o));
-          return;
+        for (int b = 0; b < NumBanks; b++) begin
+          if (!nom_valid[i][b] || !nom_branch[i][b][o]) continue;
+          s = int'(nom_slot[i][b]);
+          if (prev_owner_in[o] == i && prev_owner_slot[o] == s) begin
+            cov_ignored++;
+            continue;
+          end
+          if (elig[i][s][o]) live_in = i;
         end
+      end
+      if (live_in >= 0 && owner_in[o] < 0) begin
+        fail($sformatf("output %0d grants nothing while input %0d nominated it with room", o,
+                       live_in));
+        return;
       end
     end
 
-    // Ride-along: an uncontested output on the slot's own VC must be used
+    // Handoff wait: a VC2 head that would enter the ring, allowing one register stage
+    entering = '0;
     for (int i = 0; i < NumPorts; i++) begin
-      if (!sel_valid[i]) continue;
-      s = int'(sel_slot[i]);
-      for (int o = 0; o < NumPorts; o++) begin
-        if (!elig[i][s][o]) continue;
-        v = branch_vc(i, s, o);
-        if (requesters[o] != (NumPorts'(1) << i) || vcs_wanted[o] != (NumVcs'(1) << v)) continue;
-        if (!depart[i][o]) begin
-          fail($sformatf("input %0d slot %0d left on %b but not on uncontested output %0d",
-                         i, s, depart[i], o));
-          return;
-        end
-        if ($countones(depart[i]) > 1) cov_ride_along++;
+      for (int o = 0; o < NumTorus; o++) begin
+        if (drv_vc2_wait[i][o] && !straight(i, o)) entering[o] = 1'b1;
       end
     end
+    for (int o = 0; o < NumTorus; o++) begin
+      if (entering[o] && prev_entering[o] && !enter_wait[o]) begin
+        fail($sformatf("output %0d enter_wait low while a VC2 head has waited to enter for two cycles",
+                       o));
+        return;
+      end
+      if (!entering[o] && !prev_entering[o] && enter_wait[o]) begin
+        fail($sformatf("output %0d enter_wait high with no VC2 head waiting to enter", o));
+        return;
+      end
+      if (enter_wait[o]) cov_enter_wait++;
+    end
 
-    // Long waits of eligible branches
+    // Long waits of branches with room, and outputs idle while one waits
     for (int i = 0; i < NumPorts; i++) begin
       for (int t = 0; t < NumSlots; t++) begin
         for (int o = 0; o < NumPorts; o++) begin
-          if (!drv_pend[i][t][o] || (sel_valid[i] && int'(sel_slot[i]) == t && depart[i][o]))
-            wait_count[i][t][o] = 0;
+          if (!drv_pend[i][t][o] || owner_in[o] == i && owner_slot[o] == t) wait_count[i][t][o] = 0;
           else if (elig[i][t][o]) wait_count[i][t][o]++;
           if (wait_count[i][t][o] > starve_limit) begin
-            fail($sformatf("input %0d slot %0d branch to output %0d eligible for %0d cycles without leaving",
+            fail($sformatf("input %0d slot %0d branch to output %0d had room for %0d cycles without leaving",
                            i, t, o, starve_limit));
             return;
           end
         end
       end
     end
+    for (int o = 0; o < NumPorts; o++) begin
+      if (owner_in[o] >= 0 || !waiting[o]) idle_count[o] = 0;
+      else idle_count[o]++;
+      if (idle_count[o] > starve_limit) begin
+        fail($sformatf("output %0d idle for %0d cycles while a branch with room waits", o,
+                       starve_limit));
+        return;
+      end
+    end
 
     // Coverage
+    for (int i = 0; i < NumPorts; i++) begin
+      if (dep_valid[i][0] && dep_valid[i][1]) cov_two_banks++;
+      for (int b = 0; b < NumBanks; b++) if ($countones(dep_mask[i][b]) > 1) cov_multicast++;
+    end
     for (int o = 0; o < NumTorus; o++) begin
       if (drv_tok[o]) begin
         for (int i = 0; i < NumPorts; i++) begin
-          for (int t = 0; t < Vc2Base; t++) begin
-            if (drv_pend[i][t][o] && drv_avail[o][branch_vc(i, t, o)]) cov_token_block++;
-          end
+          for (int t = 0; t < Vc2Base; t++) if (hint[i][t][o]) cov_token_block++;
         end
       end
       if (drv_avail[o][2] && !drv_nonmark[o] && !drv_tok[o]) begin
         for (int i = 0; i < NumPorts; i++) begin
-          if (drv_pend[i][Vc2Base+vc2_head[i]][o] && !straight(i, o)) cov_mark_refused++;
+          if (entering[o] && drv_vc2_wait[i][o] && !straight(i, o)) cov_mark_refused++;
         end
       end
+      if (owner_in[o] >= 0 && owner_slot[o] >= Vc2Base && straight(owner_in[o], o) &&
+          !drv_nonmark[o] && !drv_mark_last[o])
+        cov_serving_straight++;
+    end
+
+    // Remember this cycle
+    prev_rd_valid = rd_valid;
+    prev_rd_slot  = rd_slot;
+    prev_entering = entering;
+    for (int i = 0; i < NumPorts; i++) begin
+      for (int t = 0; t < NumSlots; t++) begin
+        prev_pend[i][t] = drv_pend[i][t];
+        prev_hint[i][t] = hint[i][t];
+      end
+    end
+    for (int o = 0; o < NumPorts; o++) begin
+      prev_owner_in[o]   = owner_in[o];
+      prev_owner_slot[o] = owner_slot[o];
     end
   endtask
 
   task automatic schedule_return(int o, int v, bit with_bubble);
     credit_return_t entry;
+    if (!auto_return[o][v]) return;
     entry.due    = cycle + return_min + below(return_max - return_min + 1);
     entry.port   = o;
     entry.vc     = v;
@@ -562,31 +785,27 @@ module tb_mc_alloc;
   task automatic apply_cycle();
     int s;
     int v;
+    logic [FlitWidth-1:0] flit;
 
     for (int i = 0; i < NumPorts; i++) begin
-      dep_valid[i] = sel_valid[i];
-      dep_slot[i]  = int'(sel_slot[i]);
-      dep_mask[i]  = sel_valid[i] ? depart[i] : '0;
-      dep_flit[i]  = sel_valid[i] ? drv_flit[i][sel_slot[i]] : '0;
-      if (!sel_valid[i]) continue;
-      s = dep_slot[i];
-      if ($countones(depart[i]) > 1) cov_multicast++;
-      if (s >= Vc2Base) begin
-        if (int'(dep_flit[i][27:0]) != vc2_out_seq[i] % (1 << 28) ||
-            int'(dep_flit[i][31:28]) != i) begin
-          fail($sformatf("input %0d sent VC2 flit %h out of order, expected sequence %0d", i,
-                         dep_flit[i], vc2_out_seq[i]));
-          return;
-        end
-        vc2_out_seq[i]++;
-      end
-      for (int o = 0; o < NumPorts; o++) if (depart[i][o]) served[i][o]++;
-      pend_m[i][s] &= ~depart[i];
-      if (pend_m[i][s] == '0) begin
-        occupied[i][s] = 1'b0;
+      for (int b = 0; b < NumBanks; b++) begin
+        if (!dep_valid[i][b]) continue;
+        s    = dep_slot[i][b];
+        flit = drv_flit[i][s];
         if (s >= Vc2Base) begin
-          vc2_head[i]  = (vc2_head[i] + 1) % PoolSlots;
-          vc2_count[i] = vc2_count[i] - 1;
+          if (int'(flit[27:0]) != vc2_out_seq[i] % (1 << 28) || int'(flit[31:28]) != i) begin
+            fail($sformatf("input %0d sent VC2 flit %h out of order, expected sequence %0d", i,
+                           flit, vc2_out_seq[i]));
+            return;
+          end
+          vc2_out_seq[i]++;
+        end
+        for (int o = 0; o < NumPorts; o++) if (depart[i][b][o]) served[i][o]++;
+        pend_m[i][s] &= ~depart[i][b];
+        if (pend_m[i][s] == '0) begin
+          occupied[i][s] = 1'b0;
+          freed_at[i][s] = cycle;
+          if (s >= Vc2Base) void'(vc2_queue[i].pop_front());
         end
       end
     end
@@ -597,26 +816,26 @@ module tb_mc_alloc;
         credits[o][0]--;
         schedule_return(o, 0, 1'b0);
       end
-      if (xbar.valid[o]) begin
+      if (owner_in[o] >= 0) begin
         busy[o]++;
-        v = int'(xbar.vc[o]);
+        v = branch_vc(owner_in[o], owner_slot[o], o);
         credits[o][v]--;
         if (credits[o][v] < 0) begin
           fail($sformatf("output %0d VC%0d credit counter below zero", o, v));
           return;
         end
-        if (v == 2 && !drv_nonmark[o]) begin
+        if (v == 2 && drv_mark_last[o]) begin
           mark[o] = 1'b0;
           cov_mark_taken++;
         end
-        schedule_return(o, v, v == 2 && !drv_nonmark[o]);
+        schedule_return(o, v, v == 2 && drv_mark_last[o]);
       end
     end
 
     // Local output queues
-    if (xbar.valid[PortLocal]) busy[PortLocal]++;
-    if (ej.push_valid || drv_tok[PortLocal]) ej_count++;
-    if (mq.push_valid && !mq.push_flit[63]) mq_count++;
+    if (owner_in[LocalOut] >= 0) busy[LocalOut]++;
+    if (ej.push_valid || drv_tok[LocalOut]) ej_count++;
+    if (mq.push_valid && !is_response(mq.push_flit)) mq_count++;
     if (ej_count > 0 && chance(ej_pop_percent)) ej_count--;
     if (mq_count > 0 && chance(mq_pop_percent)) mq_count--;
 
@@ -641,7 +860,7 @@ module tb_mc_alloc;
       cycle++;
       if (cycle > max_cycles) fail($sformatf("watchdog after %0d cycles", max_cycles));
       check_cycle();
-      apply_cycle();
+      if (!finished) apply_cycle();
       checked_cycle = cycle;
     end
   end
@@ -661,17 +880,25 @@ module tb_mc_alloc;
   // Marks are dropped while draining, because an entering VC2 flit behind a
   // marked single credit would otherwise wait for a bubble that never comes.
   task automatic drain(int limit);
-    int waited = 0;
-    bit empty;
+    int  waited = 0;
+    bit  empty;
     do begin
       next_cycle();
-      for (int o = 0; o < NumTorus; o++) mark[o] = 1'b0;
+      for (int o = 0; o < NumTorus; o++) begin
+        mark[o]    = 1'b0;
+        serving[o] = 1'b0;
+      end
       waited++;
       empty = 1'b1;
       for (int i = 0; i < NumPorts; i++) if (!input_empty(i)) empty = 1'b0;
-    end while (!empty && waited < limit);
+    end while (!empty && waited < limit && !finished);
     if (!empty) fail($sformatf("slots still pending after %0d drain cycles", limit));
   endtask
+
+  // Departure of this cycle from input i on output o, or -1
+  function automatic int left_on(int i, int o);
+    return (owner_in[o] == i) ? owner_slot[o] : -1;
+  endfunction
 
   // Random traffic
   function automatic logic [NumPorts-1:0] random_branches();
@@ -699,16 +926,26 @@ module tb_mc_alloc;
     tok_m[PortLocal] = ej_count < EjDepth && chance(percent);
   endtask
 
+  // Another output's request is served on the last VC2 credit now and then
+  task automatic random_serving(int percent);
+    for (int o = 0; o < NumTorus; o++) begin
+      if (serving[o]) serving[o] = !chance(20);
+      else serving[o] = chance(percent);
+    end
+  endtask
+
   // Tests
   task automatic test_eligibility();
     int fill_percent;
     int vc2_percent;
     int token_percent;
-    for (int phase = 0; phase < 10; phase++) begin
+    int serve_percent;
+    for (int phase = 0; phase < 10 && !finished; phase++) begin
       for (int o = 0; o < NumTorus; o++) set_credits(o, 1 + below(MaxCredits), chance(50));
       fill_percent   = 10 + below(91);
       vc2_percent    = below(60);
       token_percent  = below(8);
+      serve_percent  = below(6);
       ej_pop_percent = 5 + below(96);
       mq_pop_percent = 5 + below(96);
       return_min     = 1;
@@ -717,6 +954,7 @@ module tb_mc_alloc;
         next_cycle();
         random_fill(fill_percent, vc2_percent);
         random_tokens(token_percent);
+        random_serving(serve_percent);
       end
       ej_pop_percent = 100;
       mq_pop_percent = 100;
@@ -724,11 +962,14 @@ module tb_mc_alloc;
       returns.delete();
       for (int o = 0; o < NumTorus; o++) set_credits(o, MaxCredits, 1'b0);
     end
-    $display("departures on several outputs %0d (%0d with ride-along checked), VC2 marks taken %0d, entering VC2 flits refused the mark %0d, token blocks %0d",
-             cov_multicast, cov_ride_along, cov_mark_taken, cov_mark_refused, cov_token_block);
-    if (cov_multicast == 0 || cov_mark_taken == 0 || cov_mark_refused == 0 ||
-        cov_token_block == 0)
-      fail("stimulus did not reach multicast, mark and token cases");
+    $display("slots leaving on several outputs %0d, inputs leaving from both banks %0d, nominations of a just-granted slot %0d",
+             cov_multicast, cov_two_banks, cov_ignored);
+    $display("VC2 marks taken %0d, entering VC2 heads refused the mark %0d, straight VC2 flits on a served request's credit %0d, token blocks %0d, enter_wait cycles %0d",
+             cov_mark_taken, cov_mark_refused, cov_serving_straight, cov_token_block,
+             cov_enter_wait);
+    if (cov_multicast == 0 || cov_two_banks == 0 || cov_ignored == 0 || cov_mark_taken == 0 ||
+        cov_mark_refused == 0 || cov_token_block == 0 || cov_enter_wait == 0)
+      fail("stimulus did not reach multicast, both banks, repeated nomination, mark, handoff wait and token cases");
   endtask
 
   // West input, slot A to east on VC1 and north, slot B to east on VC0
@@ -736,6 +977,7 @@ module tb_mc_alloc;
     int a_slots[$];
     int covered;
     int a_left;
+    int s;
 
     clear_model();
     set_credits(PortEast, MaxCredits, 1'b0);
@@ -745,10 +987,11 @@ module tb_mc_alloc;
     return_max = 10;
     covered = 0;
     for (int n = 0; n < 4; n++) void'(put_spike(PortWest, 1, 5'b00101, 4'b0001));
-    for (int cyc = 0; cyc < 600; cyc++) begin
+    for (int cyc = 0; cyc < 600 && !finished; cyc++) begin
       next_cycle();
-      if (dep_valid[PortWest] && dep_mask[PortWest][PortEast]) begin
-        if (dep_slot[PortWest] >= PoolSlots) begin
+      s = left_on(PortWest, PortEast);
+      if (s >= 0) begin
+        if (s >= PoolSlots) begin
           fail("slot A left on east without an east VC1 credit");
           return;
         end
@@ -774,16 +1017,14 @@ module tb_mc_alloc;
     // East VC1 credit appears
     credits[PortEast][1] = 1;
     a_left = 0;
-    for (int cyc = 0; cyc < 400 && a_left < 8; cyc++) begin
+    for (int cyc = 0; cyc < 400 && a_left < 8 && !finished; cyc++) begin
       next_cycle();
-      if (dep_valid[PortWest] && dep_slot[PortWest] >= PoolSlots && dep_mask[PortWest][PortEast])
-        a_left++;
+      if (left_on(PortWest, PortEast) >= PoolSlots) a_left++;
       while (put_spike(PortWest, 0, 5'b00001, 4'b0000)) begin
       end
     end
     if (a_left != 8) begin
-      fail($sformatf("only %0d of 8 A slots left on east after the VC1 credit returned",
-                     a_left));
+      fail($sformatf("only %0d of 8 A slots left on east after the VC1 credit returned", a_left));
       return;
     end
     drain(200);
@@ -798,16 +1039,17 @@ module tb_mc_alloc;
     ej_pop_percent = 0;
     covered = 0;
     for (int n = 0; n < 4; n++) void'(put_spike(PortWest, 0, 5'b10100, 4'b0000));
-    for (int cyc = 0; cyc < 600; cyc++) begin
+    for (int cyc = 0; cyc < 600 && !finished; cyc++) begin
       next_cycle();
-      if (dep_valid[PortWest] && dep_mask[PortWest][PortLocal]) begin
-        if (dep_slot[PortWest] < Vc2Base) begin
+      s = left_on(PortWest, LocalOut);
+      if (s >= 0) begin
+        if (s < Vc2Base) begin
           fail("slot A left on local with the ejection queue full");
           return;
         end
         for (int t = 0; t < PoolSlots; t++) if (pend_m[PortWest][t][PortLocal]) covered++;
       end
-      while (put_mgmt(PortWest, PortLocal, chance(50))) begin
+      while (put_mgmt(PortWest, PortLocal, chance(50)) >= 0) begin
       end
       if (cyc == 300) for (int n = 0; n < 4; n++) void'(put_spike(PortWest, 0, 5'b10100, 4'b0000));
     end
@@ -824,11 +1066,11 @@ module tb_mc_alloc;
     end
     ej_pop_percent = 100;
     a_left = 0;
-    for (int cyc = 0; cyc < 400 && a_left < 8; cyc++) begin
+    for (int cyc = 0; cyc < 400 && a_left < 8 && !finished; cyc++) begin
       next_cycle();
-      if (dep_valid[PortWest] && dep_slot[PortWest] < Vc2Base && dep_mask[PortWest][PortLocal])
-        a_left++;
-      while (put_mgmt(PortWest, PortLocal, chance(50))) begin
+      s = left_on(PortWest, LocalOut);
+      if (s >= 0 && s < Vc2Base) a_left++;
+      while (put_mgmt(PortWest, PortLocal, chance(50)) >= 0) begin
       end
     end
     if (a_left != 8) begin
@@ -840,11 +1082,15 @@ module tb_mc_alloc;
   endtask
 
   // North output with VC0 from east and west and VC1 straight from south.
-  // North's VC0 credit is visible only in even cycles. VC0 requests in an
-  // even cycle get their VC within 2 output grants, and west gets VC0 within 2
-  // VC0 grants, so west waits at most 4 even cycles (8 cycles). South is the
-  // only requester in odd cycles, so it waits at most 2.
-  task automatic test_starvation_case();
+  // One VC0 credit returns to north in every second cycle and stays until a
+  // flit takes it. After a VC0 grant, south's fresh nomination is live in the
+  // next cycle and takes north, so the next VC0 grant follows within 3 cycles
+  // (one more when the counter was empty and the input stages saw no room).
+  // The VC0 pointer alternates east and west, so each waits at most 6 cycles.
+  // South's next nomination after a grant repeats the granted slot and is
+  // ignored, the one after that is live, and the VC round robin grants it
+  // within one more cycle, so south waits at most 3 cycles.
+  task automatic starvation_s5();
     int last[NumPorts];
     int gap[NumPorts];
     int limit[NumPorts];
@@ -853,14 +1099,18 @@ module tb_mc_alloc;
     clear_model();
     limit[PortEast]  = 8;
     limit[PortWest]  = 8;
-    limit[PortSouth] = 2;
+    limit[PortSouth] = 4;
     for (int i = 0; i < NumPorts; i++) begin
       last[i] = 0;
       gap[i]  = 0;
     end
-    for (int cyc = 0; cyc < 4000; cyc++) begin
+    credits[PortNorth][0] = 0;
+    credits[PortNorth][2] = 0;
+    auto_return[PortNorth][0] = 1'b0;
+    auto_return[PortNorth][1] = 1'b0;
+    for (int cyc = 0; cyc < 4000 && !finished; cyc++) begin
       next_cycle();
-      for (int i = 0; i < NumPorts; i++) if (dep_valid[i] && dep_mask[i][PortNorth]) last[i] = cyc;
+      for (int i = 0; i < NumPorts; i++) if (left_on(i, PortNorth) >= 0) last[i] = cyc;
       if (cyc > 20) begin
         foreach (watched[n]) begin
           int i = watched[n];
@@ -878,13 +1128,68 @@ module tb_mc_alloc;
       end
       while (put_spike(PortSouth, 1, 5'b00100, 4'b0100)) begin
       end
-      credits[PortNorth][0] = (cycle % 2 == 1) ? 1 : 0;
+      if (cycle % 2 == 1 && credits[PortNorth][0] < init_credits[PortNorth]) credits[PortNorth][0]++;
       credits[PortNorth][1] = MaxCredits;
       credits[PortNorth][2] = 0;
     end
+    auto_return[PortNorth][0] = 1'b1;
+    auto_return[PortNorth][1] = 1'b1;
+    set_credits(PortNorth, MaxCredits, 1'b0);
+    drain(400);
     $display("north grants: east %0d, west %0d, south %0d; longest waits %0d, %0d, %0d cycles",
              served[PortEast][PortNorth], served[PortWest][PortNorth],
              served[PortSouth][PortNorth], gap[PortEast], gap[PortWest], gap[PortSouth]);
+  endtask
+
+  // West holds a single flit for north while east and south keep north busy
+  // in every cycle, first a spike on VC0, then a VC2 head against both spike VCs
+  task automatic starvation_p6();
+    int single;
+    int put_cycle;
+    int longest;
+    int rounds;
+    int waited;
+    bit vc2;
+
+    clear_model();
+    return_min = 1;
+    return_max = 3;
+    longest = 0;
+    rounds = 0;
+    single = -1;
+    put_cycle = 0;
+    for (int cyc = 0; cyc < 6000 && !finished; cyc++) begin
+      next_cycle();
+      vc2 = cyc >= 3000;
+      if (single >= 0) begin
+        waited = cycle - put_cycle;
+        if (left_on(PortWest, PortNorth) == single) begin
+          if (waited > longest) longest = waited;
+          rounds++;
+          single = -1;
+        end else if (waited > starve_limit) begin
+          fail($sformatf("west %s in slot %0d waited %0d cycles for north, which east and south keep busy",
+                         vc2 ? "VC2 head" : "spike", single, waited));
+          return;
+        end
+      end
+      if (single < 0 && input_empty(PortWest) && chance(30)) begin
+        single = vc2 ? put_mgmt(PortWest, PortNorth, chance(50))
+                     : put_spike_bank(PortWest, 0, below(2), 5'b00100, 4'b0000);
+        put_cycle = cycle + 1;
+      end
+      while (put_spike(PortEast, 0, 5'b00100, 4'b0000)) begin
+      end
+      while (put_spike(PortSouth, 1, 5'b00100, 4'b0100)) begin
+      end
+    end
+    $display("west single flits served on north %0d, longest wait %0d cycles", rounds, longest);
+    if (rounds < 100) fail($sformatf("only %0d single west flits were served", rounds));
+  endtask
+
+  task automatic test_starvation_case();
+    starvation_s5();
+    if (!finished) starvation_p6();
   endtask
 
   // A multicast slot with one output that never has room
@@ -898,7 +1203,7 @@ module tb_mc_alloc;
     logic [NumTorus-1:0] vc1;
     logic [NumPorts-1:0] allowed;
 
-    for (int round = 0; round < 40; round++) begin
+    for (int round = 0; round < 40 && !finished; round++) begin
       clear_model();
       return_min = 1;
       return_max = 6;
@@ -910,17 +1215,17 @@ module tb_mc_alloc;
       pool = (i == PortLocal) ? 0 : below(2);
       vc1  = NumTorus'(rand32());
       if (blocked != PortLocal) credits[blocked][int'(vc1[blocked])] = 0;
+      slot_index = free_slot(i, pool);
       void'(put_spike(i, pool, siblings | (NumPorts'(1) << blocked), vc1));
-      slot_index = pool * PoolSlots;
       if (blocked == PortLocal) begin
         ej_count = EjDepth;
         ej_pop_percent = 0;
       end
 
       others = 0;
-      for (int cyc = 0; cyc < 300; cyc++) begin
+      for (int cyc = 0; cyc < 300 && !finished; cyc++) begin
         next_cycle();
-        if (dep_valid[i] && dep_slot[i] != slot_index) others++;
+        for (int b = 0; b < NumBanks; b++) if (dep_valid[i][b] && dep_slot[i][b] != slot_index) others++;
         if (cyc == 150 && pend_m[i][slot_index] != (NumPorts'(1) << blocked)) begin
           fail($sformatf("round %0d: input %0d slot %0d still pending %b after 150 cycles, only output %0d is blocked",
                          round, i, slot_index, pend_m[i][slot_index], blocked));
@@ -950,7 +1255,7 @@ module tb_mc_alloc;
   // VC2 flits of every input with few VC2 credits and the critical bubble
   task automatic test_vc2_order();
     int o;
-    for (int phase = 0; phase < 5; phase++) begin
+    for (int phase = 0; phase < 5 && !finished; phase++) begin
       clear_model();
       for (int t = 0; t < NumTorus; t++) set_credits(t, 1 + below(3), chance(50));
       return_min     = 1;
@@ -969,7 +1274,7 @@ module tb_mc_alloc;
       mq_pop_percent = 100;
       drain(2000);
     end
-    $display("VC2 marks taken by continuing flits %0d, entering flits refused the mark %0d",
+    $display("VC2 marks taken by continuing flits %0d, entering heads refused the mark %0d",
              cov_mark_taken, cov_mark_refused);
     for (int i = 0; i < NumPorts; i++) begin
       if (vc2_out_seq[i] != vc2_in_seq[i]) begin
@@ -980,17 +1285,20 @@ module tb_mc_alloc;
     if (cov_mark_taken == 0 || cov_mark_refused == 0) fail("the critical bubble was never exercised");
   endtask
 
-  // Saturation traffic with every input full
+  // Saturation traffic with every input full. Every output must be busy in
+  // 70% of the cycles, the requirement of the saturation load.
   task automatic test_throughput();
     int window;
     int pick;
+    real share;
     logic [NumPorts-1:0] branch;
+    string names[NumPorts] = '{"east", "west", "north", "south", "local"};
 
     clear_model();
     return_min = 4;
     return_max = 4;
     window = 20000;
-    for (int cyc = 0; cyc < 200 + window; cyc++) begin
+    for (int cyc = 0; cyc < 200 + window && !finished; cyc++) begin
       next_cycle();
       if (cyc == 200) for (int o = 0; o < NumPorts; o++) busy[o] = 0;
       for (int i = 0; i < NumPorts; i++) begin
@@ -1010,13 +1318,20 @@ module tb_mc_alloc;
              window, real'(busy[PortEast]) / window, real'(busy[PortWest]) / window,
              real'(busy[PortNorth]) / window, real'(busy[PortSouth]) / window,
              real'(busy[PortLocal]) / window);
+    for (int o = 0; o < NumPorts; o++) begin
+      share = real'(busy[o]) / window;
+      if (share < 0.70) begin
+        fail($sformatf("%s busy in %0.3f of the cycles, below 0.70", names[o], share));
+        return;
+      end
+    end
   endtask
 
-  // Two outputs that grant the same input in every cycle are accepted in turn
+  // Two outputs that both want the same input in every cycle are served in turn
   task automatic test_accept_rotation();
     int total;
     clear_model();
-    for (int cyc = 0; cyc < 2000; cyc++) begin
+    for (int cyc = 0; cyc < 2000 && !finished; cyc++) begin
       next_cycle();
       while (put_spike(PortEast, 0, 5'b00010, 4'b0000)) begin
       end
@@ -1031,6 +1346,87 @@ module tb_mc_alloc;
                      served[PortEast][PortWest], served[PortEast][PortNorth]));
   endtask
 
+  // Both banks of west hold spikes only for north while east keeps north busy.
+  // First the slots go where the input port would put them, then one bank is
+  // kept full and the other gets one slot at a time. While a slot of one bank
+  // waits, the other bank may be granted north only once.
+  task automatic test_bank_order();
+    int bank_served[NumBanks];
+    int watched;
+    int watched_bank;
+    int visible;
+    int other_grants;
+    int most_other;
+    int longest;
+    int rounds;
+    int s;
+
+    clear_model();
+    return_min = 2;
+    return_max = 2;
+    bank_served[0] = 0;
+    bank_served[1] = 0;
+    for (int cyc = 0; cyc < 3000 && !finished; cyc++) begin
+      next_cycle();
+      s = left_on(PortWest, PortNorth);
+      if (s >= 0) bank_served[s%2]++;
+      while (put_spike(PortWest, 0, 5'b00100, 4'b0000)) begin
+      end
+      while (put_spike(PortEast, 0, 5'b00100, 4'b0000)) begin
+      end
+    end
+    $display("west on north from bank 0 %0d times, from bank 1 %0d times", bank_served[0],
+             bank_served[1]);
+    if (bank_served[0] == 0 || bank_served[1] == 0) begin
+      fail($sformatf("west served north from bank 0 %0d and bank 1 %0d times", bank_served[0],
+                     bank_served[1]));
+      return;
+    end
+    drain(400);
+
+    most_other = 0;
+    longest = 0;
+    rounds = 0;
+    for (int half = 0; half < 2 && !finished; half++) begin
+      watched_bank = 1 - half;
+      watched = -1;
+      visible = 0;
+      other_grants = 0;
+      for (int cyc = 0; cyc < 3000 && !finished; cyc++) begin
+        next_cycle();
+        s = left_on(PortWest, PortNorth);
+        if (watched >= 0) begin
+          if (s == watched) begin
+            if (cycle - visible > longest) longest = cycle - visible;
+            rounds++;
+            watched = -1;
+          end else begin
+            if (s >= 0 && cycle > visible) other_grants++;
+            if (other_grants > most_other) most_other = other_grants;
+            if (other_grants > 1) begin
+              fail($sformatf("west bank %0d was granted north %0d times while slot %0d of bank %0d waited with room since cycle %0d",
+                             1 - watched_bank, other_grants, watched, watched_bank, visible));
+              return;
+            end
+          end
+        end
+        if (watched < 0 && chance(40)) begin
+          watched = put_spike_bank(PortWest, 0, watched_bank, 5'b00100, 4'b0000);
+          visible = cycle + 1;
+          other_grants = 0;
+        end
+        while (put_spike_bank(PortWest, 0, 1 - watched_bank, 5'b00100, 4'b0000) >= 0) begin
+        end
+        while (put_spike(PortEast, 0, 5'b00100, 4'b0000)) begin
+        end
+      end
+      drain(400);
+    end
+    $display("single slots served %0d, longest wait %0d cycles, most grants of the other bank during a wait %0d",
+             rounds, longest, most_other);
+    if (rounds < 100) fail($sformatf("only %0d single slots were served", rounds));
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "eligibility";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1038,22 +1434,37 @@ module tb_mc_alloc;
     if (!$value$plusargs("starve_limit=%d", starve_limit)) starve_limit = 1000;
     rng_state = {32'h9e37_79b9, seed} ^ 64'h2545_f491_4f6c_dd1d;
     if (rng_state == 0) rng_state = 1;
-    finished = 1'b0;
-    cycle    = 0;
+    finished      = 1'b0;
+    cycle         = 0;
     checked_cycle = 0;
-    serial   = 0;
+    serial        = 0;
+    prev_rd_valid = '0;
+    prev_rd_slot  = '0;
+    prev_entering = '0;
+    drv_read      = '0;
     for (int i = 0; i < NumPorts; i++) begin
       vc2_in_seq[i]  = 0;
       vc2_out_seq[i] = 0;
       busy[i]        = 0;
+      idle_count[i]  = 0;
+      prev_owner_in[i]   = -1;
+      prev_owner_slot[i] = -1;
       for (int o = 0; o < NumPorts; o++) served[i][o] = 0;
-      for (int s = 0; s < NumSlots; s++) for (int o = 0; o < NumPorts; o++) wait_count[i][s][o] = 0;
+      for (int s = 0; s < NumSlots; s++) begin
+        freed_at[i][s]  = -10;
+        prev_pend[i][s] = '0;
+        prev_hint[i][s] = '0;
+        for (int o = 0; o < NumPorts; o++) wait_count[i][s][o] = 0;
+      end
     end
-    cov_multicast    = 0;
-    cov_mark_taken   = 0;
-    cov_mark_refused = 0;
-    cov_token_block  = 0;
-    cov_ride_along   = 0;
+    cov_multicast        = 0;
+    cov_two_banks        = 0;
+    cov_ignored          = 0;
+    cov_mark_taken       = 0;
+    cov_mark_refused     = 0;
+    cov_serving_straight = 0;
+    cov_token_block      = 0;
+    cov_enter_wait       = 0;
     running = 1'b0;
     clear_model();
 
@@ -1070,6 +1481,7 @@ module tb_mc_alloc;
       "vc2_order":       test_vc2_order();
       "throughput":      test_throughput();
       "accept_rotation": test_accept_rotation();
+      "bank_order":      test_bank_order();
       default:           fail("unknown test");
     endcase
     if (!finished) pass();

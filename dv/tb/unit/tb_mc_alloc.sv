@@ -974,7 +974,6 @@ module tb_mc_alloc;
 
   // West input, slot A to east on VC1 and north, slot B to east on VC0
   task automatic test_r1_case();
-    int a_slots[$];
     int covered;
     int a_left;
     int s;

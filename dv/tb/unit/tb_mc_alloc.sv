@@ -298,6 +298,32 @@ module tb_mc_alloc;
     return drv_pend[i][s][o] && !drv_tok[o] && has_room(i, s, o);
   endfunction
 
+  // Slot states the route unit can produce: legal branches and their VCs
+  function automatic logic [NumPorts-1:0] legal_branches(int i, int pool);
+    logic [NumPorts-1:0] mask;
+    for (int o = 0; o < NumPorts; o++) begin
+      mask[o] = spike_branch(PortWidth'(i), pool == 1, PortWidth'(o),
+                             is_dateline(cfg, PortWidth'(o))).legal;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [NumTorus-1:0] rule_vc1(int i, int pool);
+    logic [NumTorus-1:0] vc1;
+    for (int o = 0; o < NumTorus; o++) begin
+      vc1[o] = spike_branch(PortWidth'(i), pool == 1, PortWidth'(o),
+                            is_dateline(cfg, PortWidth'(o))).vc1;
+    end
+    return vc1;
+  endfunction
+
+  // Management flits go X first, so a Y input sends straight on or to local
+  function automatic bit legal_mgmt(int i, int o);
+    if (i == PortLocal) return 1'b1;
+    if (o == PortLocal || o == int'(opposite_port(PortWidth'(i)))) return 1'b1;
+    return is_x_port(PortWidth'(i)) && is_y_port(PortWidth'(o));
+  endfunction
+
   // Flits
   function automatic logic [FlitWidth-1:0] make_spike();
     logic [FlitWidth-1:0] flit;
@@ -351,26 +377,27 @@ module tb_mc_alloc;
     flit_m[i][s]   = flit;
   endfunction
 
-  function automatic bit put_spike(int i, int pool, logic [NumPorts-1:0] branches,
-                                   logic [NumTorus-1:0] vc1);
+  function automatic bit put_spike(int i, int pool, logic [NumPorts-1:0] branches);
     int s;
+    if ((branches & ~legal_branches(i, pool)) != '0) $fatal(1, "bench: illegal branches %b", branches);
     s = free_slot(i, pool);
     if (s < 0 || branches == '0) return 1'b0;
-    fill_slot(i, s, branches, vc1, make_spike());
+    fill_slot(i, s, branches, rule_vc1(i, pool), make_spike());
     return 1'b1;
   endfunction
 
-  function automatic int put_spike_bank(int i, int pool, int bank, logic [NumPorts-1:0] branches,
-                                        logic [NumTorus-1:0] vc1);
+  function automatic int put_spike_bank(int i, int pool, int bank, logic [NumPorts-1:0] branches);
     int s;
+    if ((branches & ~legal_branches(i, pool)) != '0) $fatal(1, "bench: illegal branches %b", branches);
     s = free_in_bank(i, pool, bank);
     if (s < 0 || branches == '0) return -1;
-    fill_slot(i, s, branches, vc1, make_spike());
+    fill_slot(i, s, branches, rule_vc1(i, pool), make_spike());
     return s;
   endfunction
 
   function automatic int put_mgmt(int i, int o, bit response);
     int s;
+    if (!legal_mgmt(i, o)) $fatal(1, "bench: no management route from %0d to %0d", i, o);
     s = free_slot(i, 2);
     if (s < 0) return -1;
     fill_slot(i, s, NumPorts'(1) << o, '0, make_mgmt(i, response));
@@ -901,20 +928,27 @@ module tb_mc_alloc;
   endfunction
 
   // Random traffic
-  function automatic logic [NumPorts-1:0] random_branches();
+  function automatic logic [NumPorts-1:0] random_branches(int i, int pool);
     logic [NumPorts-1:0] branches;
-    do branches = NumPorts'(rand32()); while (branches == '0);
+    do branches = NumPorts'(rand32()) & legal_branches(i, pool); while (branches == '0);
     return branches;
+  endfunction
+
+  function automatic int random_mgmt_output(int i);
+    int o;
+    do o = below(NumPorts); while (!legal_mgmt(i, o));
+    return o;
   endfunction
 
   task automatic random_fill(int fill_percent, int vc2_percent);
     for (int i = 0; i < NumPorts; i++) begin
       if (!chance(fill_percent)) continue;
       if (chance(vc2_percent)) begin
-        void'(put_mgmt(i, below(NumPorts), chance(50)));
+        void'(put_mgmt(i, random_mgmt_output(i), chance(50)));
       end else begin
-        void'(put_spike(i, (i == PortLocal) ? 0 : below(2), random_branches(),
-                        NumTorus'(rand32())));
+        int pool;
+        pool = (i == PortLocal) ? 0 : below(2);
+        void'(put_spike(i, pool, random_branches(i, pool)));
       end
     end
   endtask
@@ -985,7 +1019,7 @@ module tb_mc_alloc;
     return_min = 1;
     return_max = 10;
     covered = 0;
-    for (int n = 0; n < 4; n++) void'(put_spike(PortWest, 1, 5'b00101, 4'b0001));
+    for (int n = 0; n < 4; n++) void'(put_spike(PortWest, 1, 5'b00101));
     for (int cyc = 0; cyc < 600 && !finished; cyc++) begin
       next_cycle();
       s = left_on(PortWest, PortEast);
@@ -996,9 +1030,9 @@ module tb_mc_alloc;
         end
         for (int t = PoolSlots; t < 2 * PoolSlots; t++) if (pend_m[PortWest][t][PortEast]) covered++;
       end
-      while (put_spike(PortWest, 0, 5'b00001, 4'b0000)) begin
+      while (put_spike(PortWest, 0, 5'b00001)) begin
       end
-      if (cyc == 300) for (int n = 0; n < 4; n++) void'(put_spike(PortWest, 1, 5'b00101, 4'b0001));
+      if (cyc == 300) for (int n = 0; n < 4; n++) void'(put_spike(PortWest, 1, 5'b00101));
       credits[PortEast][1] = 0;
     end
     if (covered == 0) begin
@@ -1019,7 +1053,7 @@ module tb_mc_alloc;
     for (int cyc = 0; cyc < 400 && a_left < 8 && !finished; cyc++) begin
       next_cycle();
       if (left_on(PortWest, PortEast) >= PoolSlots) a_left++;
-      while (put_spike(PortWest, 0, 5'b00001, 4'b0000)) begin
+      while (put_spike(PortWest, 0, 5'b00001)) begin
       end
     end
     if (a_left != 8) begin
@@ -1037,7 +1071,7 @@ module tb_mc_alloc;
     ej_count = EjDepth;
     ej_pop_percent = 0;
     covered = 0;
-    for (int n = 0; n < 4; n++) void'(put_spike(PortWest, 0, 5'b10100, 4'b0000));
+    for (int n = 0; n < 4; n++) void'(put_spike(PortWest, 0, 5'b10100));
     for (int cyc = 0; cyc < 600 && !finished; cyc++) begin
       next_cycle();
       s = left_on(PortWest, LocalOut);
@@ -1050,7 +1084,7 @@ module tb_mc_alloc;
       end
       while (put_mgmt(PortWest, PortLocal, chance(50)) >= 0) begin
       end
-      if (cyc == 300) for (int n = 0; n < 4; n++) void'(put_spike(PortWest, 0, 5'b10100, 4'b0000));
+      if (cyc == 300) for (int n = 0; n < 4; n++) void'(put_spike(PortWest, 0, 5'b10100));
     end
     if (covered == 0) begin
       fail("local never granted west for a VC2 flit while slot A waited for local");
@@ -1121,11 +1155,11 @@ module tb_mc_alloc;
           end
         end
       end
-      while (put_spike(PortEast, 0, 5'b00100, 4'b0000)) begin
+      while (put_spike(PortEast, 0, 5'b00100)) begin
       end
-      while (put_spike(PortWest, 0, 5'b00100, 4'b0000)) begin
+      while (put_spike(PortWest, 0, 5'b00100)) begin
       end
-      while (put_spike(PortSouth, 1, 5'b00100, 4'b0100)) begin
+      while (put_spike(PortSouth, 1, 5'b00100)) begin
       end
       if (cycle % 2 == 1 && credits[PortNorth][0] < init_credits[PortNorth]) credits[PortNorth][0]++;
       credits[PortNorth][1] = MaxCredits;
@@ -1174,12 +1208,12 @@ module tb_mc_alloc;
       end
       if (single < 0 && input_empty(PortWest) && chance(30)) begin
         single = vc2 ? put_mgmt(PortWest, PortNorth, chance(50))
-                     : put_spike_bank(PortWest, 0, below(2), 5'b00100, 4'b0000);
+                     : put_spike_bank(PortWest, 0, below(2), 5'b00100);
         put_cycle = cycle + 1;
       end
-      while (put_spike(PortEast, 0, 5'b00100, 4'b0000)) begin
+      while (put_spike(PortEast, 0, 5'b00100)) begin
       end
-      while (put_spike(PortSouth, 1, 5'b00100, 4'b0100)) begin
+      while (put_spike(PortSouth, 1, 5'b00100)) begin
       end
     end
     $display("west single flits served on north %0d, longest wait %0d cycles", rounds, longest);
@@ -1200,22 +1234,21 @@ module tb_mc_alloc;
     int others;
     logic [NumPorts-1:0] siblings;
     logic [NumTorus-1:0] vc1;
-    logic [NumPorts-1:0] allowed;
+    logic [NumPorts-1:0] legal;
 
     for (int round = 0; round < 40 && !finished; round++) begin
       clear_model();
       return_min = 1;
       return_max = 6;
-      i = below(NumPorts);
-      do blocked = below(NumPorts); while (blocked == i);
-      allowed = ~(NumPorts'(1) << blocked);
-      if (i != PortLocal) allowed[i] = 1'b0;
-      do siblings = NumPorts'(rand32()) & allowed; while (siblings == '0);
-      pool = (i == PortLocal) ? 0 : below(2);
-      vc1  = NumTorus'(rand32());
+      i     = below(NumPorts);
+      pool  = (i == PortLocal) ? 0 : below(2);
+      legal = legal_branches(i, pool);
+      do blocked = below(NumPorts); while (!legal[blocked]);
+      do siblings = NumPorts'(rand32()) & legal & ~(NumPorts'(1) << blocked); while (siblings == '0);
+      vc1 = rule_vc1(i, pool);
       if (blocked != PortLocal) credits[blocked][int'(vc1[blocked])] = 0;
       slot_index = free_slot(i, pool);
-      void'(put_spike(i, pool, siblings | (NumPorts'(1) << blocked), vc1));
+      void'(put_spike(i, pool, siblings | (NumPorts'(1) << blocked)));
       if (blocked == PortLocal) begin
         ej_count = EjDepth;
         ej_pop_percent = 0;
@@ -1233,12 +1266,15 @@ module tb_mc_alloc;
         if (blocked != PortLocal) credits[blocked][int'(vc1[blocked])] = 0;
         for (int j = 0; j < NumPorts; j++) begin
           logic [NumPorts-1:0] branches;
-          branches = NumPorts'(rand32()) & allowed;
-          if (branches != '0) void'(put_spike(j, (j == PortLocal) ? 0 : below(2), branches,
-                                              NumTorus'(rand32())));
+          int                  other_pool;
+          other_pool = (j == PortLocal) ? 0 : below(2);
+          branches   = NumPorts'(rand32()) & legal_branches(j, other_pool) & ~(NumPorts'(1) << blocked);
+          if (branches != '0) void'(put_spike(j, other_pool, branches));
         end
       end
-      if (others < 60) begin
+      // The other slots of a Y input have one output left, shared with up to
+      // four other inputs, so the rate figure holds only for the other inputs.
+      if (others < (is_y_port(PortWidth'(i)) ? 1 : 60)) begin
         fail($sformatf("round %0d: other slots of input %0d left only %0d times in 300 cycles",
                        round, i, others));
         return;
@@ -1264,10 +1300,10 @@ module tb_mc_alloc;
         next_cycle();
         for (int i = 0; i < NumPorts; i++) begin
           if (chance(60)) begin
-            do o = below(NumPorts); while (o == i && i != PortLocal);
+            o = random_mgmt_output(i);
             void'(put_mgmt(i, o, chance(40)));
           end
-          if (chance(20)) void'(put_spike(i, 0, random_branches(), NumTorus'(rand32())));
+          if (chance(20)) void'(put_spike(i, 0, random_branches(i, 0)));
         end
       end
       mq_pop_percent = 100;
@@ -1310,7 +1346,7 @@ module tb_mc_alloc;
             PortSouth: branch = (pick < 2) ? 5'b00100 : 5'b10000;
             default:   branch = (pick < 2) ? 5'b00001 : 5'b00010;
           endcase
-        end while (put_spike(i, 0, branch, 4'b0000));
+        end while (put_spike(i, 0, branch));
       end
     end
     $display("output busy over %0d cycles: east %0.3f, west %0.3f, north %0.3f, south %0.3f, local %0.3f",
@@ -1332,9 +1368,9 @@ module tb_mc_alloc;
     clear_model();
     for (int cyc = 0; cyc < 2000 && !finished; cyc++) begin
       next_cycle();
-      while (put_spike(PortEast, 0, 5'b00010, 4'b0000)) begin
+      while (put_spike(PortEast, 0, 5'b00010)) begin
       end
-      while (put_spike(PortEast, 1, 5'b00100, 4'b0100)) begin
+      while (put_spike(PortEast, 1, 5'b00100)) begin
       end
     end
     total = served[PortEast][PortWest] + served[PortEast][PortNorth];
@@ -1369,9 +1405,9 @@ module tb_mc_alloc;
       next_cycle();
       s = left_on(PortWest, PortNorth);
       if (s >= 0) bank_served[s%2]++;
-      while (put_spike(PortWest, 0, 5'b00100, 4'b0000)) begin
+      while (put_spike(PortWest, 0, 5'b00100)) begin
       end
-      while (put_spike(PortEast, 0, 5'b00100, 4'b0000)) begin
+      while (put_spike(PortEast, 0, 5'b00100)) begin
       end
     end
     $display("west on north from bank 0 %0d times, from bank 1 %0d times", bank_served[0],
@@ -1410,13 +1446,13 @@ module tb_mc_alloc;
           end
         end
         if (watched < 0 && chance(40)) begin
-          watched = put_spike_bank(PortWest, 0, watched_bank, 5'b00100, 4'b0000);
+          watched = put_spike_bank(PortWest, 0, watched_bank, 5'b00100);
           visible = cycle + 1;
           other_grants = 0;
         end
-        while (put_spike_bank(PortWest, 0, 1 - watched_bank, 5'b00100, 4'b0000) >= 0) begin
+        while (put_spike_bank(PortWest, 0, 1 - watched_bank, 5'b00100) >= 0) begin
         end
-        while (put_spike(PortEast, 0, 5'b00100, 4'b0000)) begin
+        while (put_spike(PortEast, 0, 5'b00100)) begin
         end
       end
       drain(400);

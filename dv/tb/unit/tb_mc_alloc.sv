@@ -1119,7 +1119,8 @@ module tb_mc_alloc;
   // flit takes it. After a VC0 grant, south's fresh nomination is live in the
   // next cycle and takes north, so the next VC0 grant follows within 3 cycles
   // (one more when the counter was empty and the input stages saw no room).
-  // The VC0 pointer alternates east and west, so each waits at most 6 cycles.
+  // The VC0 pointer alternates east and west, so each waits at most 6 cycles,
+  // inside the bound of 8.
   // South's next nomination after a grant repeats the granted slot and is
   // ignored, the one after that is live, and the VC round robin grants it
   // within one more cycle, so south waits at most 3 cycles.

@@ -219,6 +219,7 @@ module tb_mc_alloc;
   int          served     [NumPorts][NumPorts];
   int          wait_count [NumPorts][NumSlots][NumPorts];
   int          idle_count [NumPorts];
+  int          longest_wait;
   int          vc2_in_seq [NumPorts];
   int          vc2_out_seq[NumPorts];
   int          cov_multicast;
@@ -257,6 +258,7 @@ module tb_mc_alloc;
 
   task automatic pass();
     finished = 1'b1;
+    $display("longest wait of a branch with room %0d cycles", longest_wait);
     $display("TEST PASSED: %s", test_name);
     $finish;
   endtask
@@ -743,6 +745,7 @@ module tb_mc_alloc;
         for (int o = 0; o < NumPorts; o++) begin
           if (!drv_pend[i][t][o] || owner_in[o] == i && owner_slot[o] == t) wait_count[i][t][o] = 0;
           else if (elig[i][t][o]) wait_count[i][t][o]++;
+          if (wait_count[i][t][o] > longest_wait) longest_wait = wait_count[i][t][o];
           if (wait_count[i][t][o] > starve_limit) begin
             fail($sformatf("input %0d slot %0d branch to output %0d had room for %0d cycles without leaving",
                            i, t, o, starve_limit));
@@ -1116,14 +1119,12 @@ module tb_mc_alloc;
 
   // North output with VC0 from east and west and VC1 straight from south.
   // One VC0 credit returns to north in every second cycle and stays until a
-  // flit takes it. After a VC0 grant, south's fresh nomination is live in the
-  // next cycle and takes north, so the next VC0 grant follows within 3 cycles
-  // (one more when the counter was empty and the input stages saw no room).
-  // The VC0 pointer alternates east and west, so each waits at most 6 cycles,
-  // inside the bound of 8.
-  // South's next nomination after a grant repeats the granted slot and is
-  // ignored, the one after that is live, and the VC round robin grants it
-  // within one more cycle, so south waits at most 3 cycles.
+  // flit takes it. A bank's slot pointer moves at the nomination, so every
+  // input asks for a fresh slot in every cycle. After a VC0 grant south takes
+  // north in the next cycle, and VC0 follows within two more (the second one
+  // only when the counter was empty and the input stages saw no room). The
+  // VC0 pointer alternates east and west, so each waits at most 6 cycles,
+  // inside the bound of 8, and south is served at least every second cycle.
   task automatic starvation_s5();
     int last[NumPorts];
     int gap[NumPorts];
@@ -1133,7 +1134,7 @@ module tb_mc_alloc;
     clear_model();
     limit[PortEast]  = 8;
     limit[PortWest]  = 8;
-    limit[PortSouth] = 4;
+    limit[PortSouth] = 2;
     for (int i = 0; i < NumPorts; i++) begin
       last[i] = 0;
       gap[i]  = 0;
@@ -1493,6 +1494,7 @@ module tb_mc_alloc;
         for (int o = 0; o < NumPorts; o++) wait_count[i][s][o] = 0;
       end
     end
+    longest_wait         = 0;
     cov_multicast        = 0;
     cov_two_banks        = 0;
     cov_ignored          = 0;

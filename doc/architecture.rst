@@ -279,15 +279,20 @@ same cycle, on its branch VC, and the granted branches clear at the edge.
 A bank's slot pointer of the chosen output moves past the nominated slot at
 the nomination, so the bank's next nomination asks for another slot while the
 outcome of this one is still unknown, and the candidates of an output take
-their turns. A VC2 head leaves the slot pointer alone. It would otherwise send
+their turns. When the chosen output misses, the pointer goes back to the missed
+slot and stays there, so that slot is asked for in every cycle until the
+output grants it or it stops being a candidate. A slot that came round only in
+every other cycle could be missed for ever by an output that serves its input
+in every other cycle (found by the allocator testbench). A VC2 head leaves the
+slot pointer alone. It would otherwise send
 the pointer of its output past the spike slots in every cycle in which only
 the head has room, and the spikes in the upper slots of a bank, behind freshly
 refilled lower ones, would wait for more than a thousand cycles (found by the
 allocator testbench). The input stage learns the grants at the end of cycle 2
-and moves each bank's output pointer. On a grant it moves past the first
-granted output. On a miss it is set to the first output of the nomination, so
-that output is tried first again. A blocked branch never holds its siblings or
-the other slots of its input.
+and moves each bank's pointers. On a grant the output pointer moves past the
+first granted output. On a miss it is set to the first output of the
+nomination, so that output is tried first again. A blocked branch never holds
+its siblings or the other slots of its input.
 
 A slot stays a candidate while its outcome is unknown, so an input with a
 single candidate for an output asks for it in every cycle. An output stage

@@ -452,7 +452,7 @@ P7 of the design review). The shipped rules, in the last two forms, let a slot
 stay a candidate while an output ignores the slot it granted in the previous
 cycle, move a bank's slot pointer at the nomination so that its next
 nomination asks for another slot, and swap the bank order as the rules below
-say. With them two banks keep every output at 89% or more, and one nomination
+say. With them two banks keep every output at 85% or more, and one nomination
 stays below 75%. A single stream from one input to one output (``make
 alloc-model`` with ``-f`` in ``ALLOC_FLAGS``) fills the output in every cycle.
 The figures below were measured by
@@ -535,46 +535,46 @@ see the outcome in the cycle of the grant and shows what the delay costs.
      - 84.5%
    * - One nomination, P6 and P7
      - 1
-     - 71.3%
-     - 73.4%
-     - 75.4%
-     - 75.0%
-     - 82.2%
+     - 67.6%
+     - 69.4%
+     - 69.1%
+     - 72.0%
+     - 75.8%
    * - One nomination, P6 and P7
      - 2
-     - 72.5%
-     - 74.6%
-     - 77.3%
-     - 75.8%
-     - 79.2%
+     - 69.1%
+     - 67.5%
+     - 70.5%
+     - 71.5%
+     - 74.4%
    * - One nomination, P6 and P7
      - 3
-     - 74.3%
-     - 74.4%
-     - 74.2%
-     - 76.2%
-     - 82.8%
+     - 69.2%
+     - 70.2%
+     - 69.1%
+     - 71.6%
+     - 75.0%
    * - Two banks, P6 and P7
      - 1
-     - 92.8%
-     - 92.9%
-     - 95.9%
-     - 97.0%
-     - 98.3%
+     - 86.4%
+     - 89.1%
+     - 93.3%
+     - 95.8%
+     - 97.2%
    * - Two banks, P6 and P7
      - 2
-     - 93.5%
-     - 91.1%
-     - 94.9%
-     - 97.2%
-     - 97.3%
+     - 91.6%
+     - 88.1%
+     - 92.3%
+     - 96.5%
+     - 97.7%
    * - Two banks, P6 and P7
      - 3
-     - 94.8%
-     - 89.6%
+     - 88.7%
+     - 86.0%
+     - 96.8%
      - 95.1%
-     - 96.3%
-     - 98.4%
+     - 96.1%
 
 An earlier run of the model left the second bank's nomination record
 uninitialised in the one-nomination form, and a stale slot number from it was
@@ -582,7 +582,7 @@ sometimes kept out of the candidates. It gave east 73.0% on seed 1. The figures
 above are from the corrected model. Over 200,000 measured cycles
 (``make alloc-model ALLOC_WINDOW=200000``) one nomination with the exclusion
 clears 75% by about one point, and two banks with the shipped rules stay at
-92% or more.
+88% or more.
 
 The shipped rules, which the RTL follows, are:
 
@@ -605,10 +605,12 @@ The shipped rules, which the RTL follows, are:
   robin, then an input of that VC round robin, and moves both pointers past the
   grant. A flush token or release marker for the output takes it first.
 * At the nomination the bank's slot pointer of the chosen output moves past
-  the nominated slot (a VC2 head leaves it alone). In the cycle after the
-  nomination, a grant moves the bank's output pointer past the first granted
-  output. A miss puts the output pointer on the first nominated output, so
-  that output is tried first again.
+  the nominated spike slot (a VC2 head leaves it alone). In the cycle after
+  the nomination, a grant moves the bank's output pointer past the first
+  granted output. A miss puts the output pointer on the first nominated
+  output, so that output is tried first again, and the slot pointer of the
+  chosen output back on the missed slot, where it stays until that slot is
+  granted there or is no longer a candidate.
 * The slot leaves on every output that granted it in that cycle, and it is
   freed with its last branch. Slots of one VC freed in one cycle return their
   credits one per cycle.

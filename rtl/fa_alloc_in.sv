@@ -155,6 +155,7 @@ module fa_alloc_in
 
   // Pointers
   logic      [NumBanks-1:0][NumPorts-1:0] out_mask_q;
+  logic      [NumBanks-1:0][NumPorts-1:0] hold_q;
   bank_vec_t                              slot_mask_q[NumBanks] [NumPorts];
 
   // Per-output slot picks of both banks. These do not depend on the chosen
@@ -282,6 +283,8 @@ module fa_alloc_in
   // from the other bank are kept for the order update.
   logic      [NumBanks-1:0]                valid_q;
   logic      [NumBanks-1:0][SlotWidth-1:0] slot_q;
+  bank_vec_t                               pick_q    [NumBanks];
+  port_vec_t                               out_q     [NumBanks];
   port_vec_t                               branch_q  [NumBanks];
   torus_vc_t                               vc_q      [NumBanks];
   logic      [NumBanks-1:0][  VcWidth-1:0] pool_q;
@@ -294,6 +297,8 @@ module fa_alloc_in
       if (!rst_n || !port_on) begin
         valid_q[b]  <= 1'b0;
         slot_q[b]   <= '0;
+        pick_q[b]   <= '0;
+        out_q[b]    <= '0;
         branch_q[b] <= '0;
         vc_q[b]     <= '0;
         pool_q[b]   <= '0;
@@ -301,6 +306,8 @@ module fa_alloc_in
       end else begin
         valid_q[b]  <= chosen_valid[b];
         slot_q[b]   <= chosen_slot[b];
+        pick_q[b]   <= chosen_pick[b];
+        out_q[b]    <= chosen_out[b];
         branch_q[b] <= chosen_branch[b];
         vc_q[b]     <= chosen_vc[b];
         pool_q[b]   <= chosen_pool[b];
@@ -367,8 +374,13 @@ module fa_alloc_in
   // output, and a miss parks it on the first nominated output. The slot pointer
   // of the chosen output moves past a spike slot at its nomination, because the
   // outcome comes a cycle late and the next nomination should ask for another
-  // slot. The VC2 head leaves the slot pointer alone, so that it does not send
-  // the spikes of its output back to the lowest slots.
+  // slot. A miss of the chosen output puts the pointer back on the missed slot
+  // and holds it there, so that slot is asked for in every cycle until it is
+  // granted or is no longer a candidate. Moving on after a miss lets a slot
+  // come round only in every other cycle, and an output that serves this input
+  // every other cycle can then miss it for ever. The VC2 head leaves the slot
+  // pointer alone, so that it does not send the spikes of its output back to
+  // the lowest slots.
   for (genvar b = 0; b < NumBanks; b++) begin : g_pointer
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -383,11 +395,34 @@ module fa_alloc_in
     end
 
     for (genvar o = 0; o < NumPorts; o++) begin : g_out
+      bank_vec_t held;
+      logic      spike_now;
+      logic      spike_then;
+      logic      retry;
+      logic      missed;
+      logic      served;
+
+      // The held slot is the lowest position of the pointer mask
+      assign held       = slot_mask_q[b][o] & ~(slot_mask_q[b][o] << 1);
+      assign spike_now  = chosen_valid[b] && chosen_out[b][o] && chosen_pool[b] != VcWidth'(Vc2);
+      assign spike_then = live[b] && out_q[b][o] && pool_q[b] != VcWidth'(Vc2);
+      assign retry      = hold_q[b][o] && (chosen_pick[b] == held);
+      assign missed     = spike_then && !depart[b][o] && !hold_q[b][o];
+      assign served     = spike_then && depart[b][o] && hold_q[b][o] && (pick_q[b] == held);
+
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           slot_mask_q[b][o] <= '0;
-        end else if (chosen_valid[b] && chosen_out[b][o] && chosen_pool[b] != VcWidth'(Vc2)) begin
+          hold_q[b][o]      <= 1'b0;
+        end else if (missed) begin
+          slot_mask_q[b][o] <= bank_vec_t'(mask_at(vec_t'(pick_q[b])));
+          hold_q[b][o]      <= 1'b1;
+        end else if (served) begin
+          slot_mask_q[b][o] <= bank_vec_t'(mask_after(vec_t'(pick_q[b])));
+          hold_q[b][o]      <= 1'b0;
+        end else if (spike_now && !retry) begin
           slot_mask_q[b][o] <= bank_vec_t'(mask_after(vec_t'(chosen_pick[b])));
+          hold_q[b][o]      <= 1'b0;
         end
       end
     end

@@ -66,6 +66,7 @@ struct input {
     int first_bank;
     int output_pointer[MAX_BANKS];
     int slot_pointer[MAX_BANKS][PORTS];
+    int slot_hold[MAX_BANKS][PORTS];
     struct nomination nominated[MAX_BANKS];
 };
 
@@ -254,9 +255,13 @@ static void input_stage(struct sim *sim, long cycle, struct nomination next[PORT
             next[i][bank].output = chosen_output;
             /* With the review rules the slot pointer moves at the nomination, so
              * the next cycle asks for another slot while this one's outcome is
-             * not known */
-            if (sim->form->review)
+             * not known, unless it holds a missed slot, which is then asked
+             * for again until it is granted or stops being a candidate */
+            if (sim->form->review && !(in->slot_hold[bank][chosen_output] &&
+                                       in->slot_pointer[bank][chosen_output] == chosen_slot)) {
                 in->slot_pointer[bank][chosen_output] = (chosen_slot + 1) % SLOTS;
+                in->slot_hold[bank][chosen_output] = 0;
+            }
             next[i][bank].outputs = offer[chosen_slot];
             taken |= offer[chosen_slot];
         }
@@ -287,6 +292,20 @@ static void apply_grants(struct sim *sim, const struct grant grants[PORTS], unsi
             for (int o = 0; o < PORTS; o++)
                 if (grants[o].input == i && grants[o].bank == bank)
                     sent |= 1u << o;
+            /* A miss holds the slot pointer on the missed slot until the output grants */
+            if (sim->form->review) {
+                int o = nom->output;
+
+                if (sent & (1u << o)) {
+                    if (in->slot_hold[bank][o] && in->slot_pointer[bank][o] == nom->slot) {
+                        in->slot_pointer[bank][o] = (nom->slot + 1) % SLOTS;
+                        in->slot_hold[bank][o] = 0;
+                    }
+                } else if (!in->slot_hold[bank][o]) {
+                    in->slot_pointer[bank][o] = nom->slot;
+                    in->slot_hold[bank][o] = 1;
+                }
+            }
             if (!sent) {
                 in->output_pointer[bank] = first_from(nom->outputs, in->output_pointer[bank]);
                 continue;

@@ -10,7 +10,9 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 per_kind=15
 seed=${1:-fa-mutants-1}
-units=$(ls rtl/fa_*.sv | grep -Ev '/fa_(pkg|router|sram_sp)\.sv$|_(if|chk)\.sv$')
+# FA_DRAW_UNITS limits a draw to the named unit files, for rows redrawn after
+# their lines left the tree
+units=${FA_DRAW_UNITS:-$(ls rtl/fa_*.sv | grep -Ev '/fa_(pkg|router|sram_sp)\.sv$|_(if|chk)\.sv$')}
 
 # Seeded byte stream, so that a draw can be repeated
 stream() {

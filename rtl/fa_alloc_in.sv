@@ -153,26 +153,62 @@ module fa_alloc_in
     end
   end
 
-  // Pointers
-  logic      [NumBanks-1:0][NumPorts-1:0] out_mask_q;
-  logic      [NumBanks-1:0][NumPorts-1:0] hold_q;
-  bank_vec_t                              slot_mask_q[NumBanks] [NumPorts];
+  // Pointers. Each bank has an output pointer, a VC pointer per output and a
+  // slot pointer per output and VC.
+  typedef logic [NumVcs-1:0] vc_vec_t;
 
-  // Per-output slot picks of both banks. These do not depend on the chosen
-  // output, so they all run in parallel ahead of the serial part.
-  bank_vec_t                              column     [NumBanks] [NumPorts];
-  bank_vec_t                              pick       [NumBanks] [NumPorts];
-  port_vec_t                              pick_branch[NumBanks] [NumPorts];
-  port_vec_t                              cand_out   [NumBanks];
+  logic      [NumBanks-1:0][NumPorts-1:0]              out_mask_q;
+  vc_vec_t                                             vc_mask_q  [NumBanks] [NumPorts];
+  logic      [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0]  hold_q;
+  bank_vec_t                                           slot_mask_q[NumBanks] [NumPorts] [NumVcs];
+
+  // Per-output picks of both banks. These do not depend on the chosen output,
+  // so they all run in parallel ahead of the serial part. The slots of one
+  // output are grouped by the VC their branch takes there, the pool at the
+  // local output, so a VC that has room only now and then keeps its own turn.
+  bank_vec_t                                           column     [NumBanks] [NumPorts] [NumVcs];
+  vc_vec_t                                             vc_has     [NumBanks] [NumPorts];
+  vc_vec_t                                             vc_pick    [NumBanks] [NumPorts];
+  bank_vec_t                                           pick       [NumBanks] [NumPorts];
+  port_vec_t                                           pick_branch[NumBanks] [NumPorts];
+  port_vec_t                                           cand_out   [NumBanks];
+
+  function automatic vc_vec_t vc_rr_pick(input vc_vec_t request, input vc_vec_t mask);
+    return vc_vec_t'(rr_pick(vec_t'(request), vec_t'(mask)));
+  endfunction
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_pick
     for (genvar o = 0; o < NumPorts; o++) begin : g_out
+      bank_vec_t vc_slot_pick[NumVcs];
+
       for (genvar k = 0; k < BankSlots; k++) begin : g_position
-        assign column[b][o][k] = cand[slot_of(b, k)][o];
+        localparam int unsigned S = slot_of(b, k);
+
+        for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+          if (o == PortLocal) begin : g_local
+            assign column[b][o][v][k] = cand[S][o] && (pool_of(S) == VcWidth'(v));
+          end else begin : g_torus
+            assign column[b][o][v][k] = cand[S][o] && (branch_vc[S][o] == VcWidth'(v));
+          end
+        end
       end
 
-      assign pick[b][o] = bank_vec_t'(rr_pick(vec_t'(column[b][o]), vec_t'(slot_mask_q[b][o])));
-      assign cand_out[b][o] = (column[b][o] != '0);
+      for (genvar v = 0; v < NumVcs; v++) begin : g_vc_pick
+        assign vc_has[b][o][v] = (column[b][o][v] != '0);
+        assign vc_slot_pick[v] = bank_vec_t'(rr_pick(vec_t'(column[b][o][v]),
+                                                     vec_t'(slot_mask_q[b][o][v])));
+      end
+
+      assign vc_pick[b][o] = vc_rr_pick(vc_has[b][o], vc_mask_q[b][o]);
+
+      always_comb begin
+        pick[b][o] = '0;
+        for (int v = 0; v < NumVcs; v++) begin
+          pick[b][o] |= vc_slot_pick[v] & {BankSlots{vc_pick[b][o][v]}};
+        end
+      end
+
+      assign cand_out[b][o] = (vc_has[b][o] != '0);
 
       always_comb begin
         pick_branch[b][o] = '0;
@@ -238,6 +274,7 @@ module fa_alloc_in
   port_vec_t                               chosen_branch[NumBanks];
   logic      [NumBanks-1:0]                chosen_valid;
   bank_vec_t                               chosen_pick  [NumBanks];
+  vc_vec_t                                 chosen_class [NumBanks];
   logic      [NumBanks-1:0][SlotWidth-1:0] chosen_slot;
   torus_vc_t                               chosen_vc    [NumBanks];
   logic      [NumBanks-1:0][  VcWidth-1:0] chosen_pool;
@@ -250,9 +287,11 @@ module fa_alloc_in
     assign chosen_valid[b]  = port_on && (chosen_out[b] != '0);
 
     always_comb begin
-      chosen_pick[b] = '0;
+      chosen_pick[b]  = '0;
+      chosen_class[b] = '0;
       for (int o = 0; o < NumPorts; o++) begin
         chosen_pick[b] |= pick[b][o] & {BankSlots{chosen_out[b][o]}};
+        chosen_class[b] |= vc_pick[b][o] & {NumVcs{chosen_out[b][o]}};
       end
     end
 
@@ -285,6 +324,9 @@ module fa_alloc_in
   logic      [NumBanks-1:0][SlotWidth-1:0] slot_q;
   bank_vec_t                               pick_q    [NumBanks];
   port_vec_t                               out_q     [NumBanks];
+  vc_vec_t                                 class_q   [NumBanks];
+  logic      [NumBanks-1:0]                repeat_q;
+  logic      [NumBanks-1:0]                repeat_now;
   port_vec_t                               branch_q  [NumBanks];
   torus_vc_t                               vc_q      [NumBanks];
   logic      [NumBanks-1:0][  VcWidth-1:0] pool_q;
@@ -299,6 +341,8 @@ module fa_alloc_in
         slot_q[b]   <= '0;
         pick_q[b]   <= '0;
         out_q[b]    <= '0;
+        class_q[b]  <= '0;
+        repeat_q[b] <= 1'b0;
         branch_q[b] <= '0;
         vc_q[b]     <= '0;
         pool_q[b]   <= '0;
@@ -308,6 +352,8 @@ module fa_alloc_in
         slot_q[b]   <= chosen_slot[b];
         pick_q[b]   <= chosen_pick[b];
         out_q[b]    <= chosen_out[b];
+        class_q[b]  <= chosen_class[b];
+        repeat_q[b] <= repeat_now[b];
         branch_q[b] <= chosen_branch[b];
         vc_q[b]     <= chosen_vc[b];
         pool_q[b]   <= chosen_pool[b];
@@ -342,6 +388,11 @@ module fa_alloc_in
     assign live[b]   = valid_q[b] && port_on;
     assign depart[b] = granted & branch_q[b] & {NumPorts{live[b]}};
 
+    // A nomination of the slot that its chosen output grants in this cycle will
+    // be ignored there, and its miss must not hold the slot pointer on a slot
+    // that has just been served
+    assign repeat_now[b] = (chosen_pick[b] == pick_q[b]) && ((depart[b] & chosen_out[b]) != '0);
+
     assign slot.depart[b]    = depart[b];
     assign slot.sel_valid[b] = (depart[b] != '0);
     assign slot.sel_slot[b]  = slot_q[b];
@@ -371,16 +422,14 @@ module fa_alloc_in
   end
 
   // Pointer updates. A grant moves the output pointer past the first granted
-  // output, and a miss parks it on the first nominated output. The slot pointer
-  // of the chosen output moves past a spike slot at its nomination, because the
-  // outcome comes a cycle late and the next nomination should ask for another
-  // slot. A miss of the chosen output puts the pointer back on the missed slot
-  // and holds it there, so that slot is asked for in every cycle until it is
-  // granted or is no longer a candidate. Moving on after a miss lets a slot
-  // come round only in every other cycle, and an output that serves this input
-  // every other cycle can then miss it for ever. The VC2 head leaves the slot
-  // pointer alone, so that it does not send the spikes of its output back to
-  // the lowest slots.
+  // output, and a miss parks it on the first nominated output. The VC and slot
+  // pointers of the chosen output move past the nominated VC and slot at the
+  // nomination, because the outcome comes a cycle late and the next nomination
+  // should ask for another slot. A miss of the chosen output puts both back on
+  // the missed VC and slot and holds them there, so that slot is asked for in
+  // every cycle until it is granted or is no longer a candidate. Moving on
+  // after a miss lets a slot come round only in every other cycle, and an
+  // output that serves this input every other cycle can then miss it for ever.
   for (genvar b = 0; b < NumBanks; b++) begin : g_pointer
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -395,35 +444,63 @@ module fa_alloc_in
     end
 
     for (genvar o = 0; o < NumPorts; o++) begin : g_out
-      bank_vec_t held;
-      logic      spike_now;
-      logic      spike_then;
-      logic      retry;
-      logic      missed;
-      logic      served;
+      vc_vec_t vc_missed;
+      vc_vec_t vc_retry;
 
-      // The held slot is the lowest position of the pointer mask
-      assign held       = slot_mask_q[b][o] & ~(slot_mask_q[b][o] << 1);
-      assign spike_now  = chosen_valid[b] && chosen_out[b][o] && chosen_pool[b] != VcWidth'(Vc2);
-      assign spike_then = live[b] && out_q[b][o] && pool_q[b] != VcWidth'(Vc2);
-      assign retry      = hold_q[b][o] && (chosen_pick[b] == held);
-      assign missed     = spike_then && !depart[b][o] && !hold_q[b][o];
-      assign served     = spike_then && depart[b][o] && hold_q[b][o] && (pick_q[b] == held);
-
+      // The VC pointer moves past the VC of each nomination of this output, and
+      // a miss parks it on the missed VC while its slot is held
       always_ff @(posedge clk) begin
         if (!rst_n) begin
-          slot_mask_q[b][o] <= '0;
-          hold_q[b][o]      <= 1'b0;
-        end else if (missed) begin
-          slot_mask_q[b][o] <= bank_vec_t'(mask_at(vec_t'(pick_q[b])));
-          hold_q[b][o]      <= 1'b1;
-        end else if (served) begin
-          slot_mask_q[b][o] <= bank_vec_t'(mask_after(vec_t'(pick_q[b])));
-          hold_q[b][o]      <= 1'b0;
-        end else if (spike_now && !retry) begin
-          slot_mask_q[b][o] <= bank_vec_t'(mask_after(vec_t'(chosen_pick[b])));
-          hold_q[b][o]      <= 1'b0;
+          vc_mask_q[b][o] <= '0;
+        end else if (vc_missed != '0) begin
+          vc_mask_q[b][o] <= vc_vec_t'(mask_at(vec_t'(vc_missed)));
+        end else if (chosen_valid[b] && chosen_out[b][o] && (vc_retry == '0)) begin
+          vc_mask_q[b][o] <= vc_vec_t'(mask_after(vec_t'(chosen_class[b])));
         end
+      end
+
+      // Slot pointers of the spike VCs. The VC2 head needs none.
+      for (genvar v = 0; v < Vc2; v++) begin : g_vc
+        bank_vec_t held;
+        logic      now;
+        logic      then;
+        logic      retry;
+        logic      missed;
+        logic      served;
+
+        // The held slot is the lowest position of the pointer mask
+        assign held   = slot_mask_q[b][o][v] & ~(slot_mask_q[b][o][v] << 1);
+        assign now    = chosen_valid[b] && chosen_out[b][o] && chosen_class[b][v];
+        assign then   = live[b] && out_q[b][o] && class_q[b][v];
+        assign retry  = hold_q[b][o][v] && (chosen_pick[b] == held);
+        assign missed = then && !depart[b][o] && !hold_q[b][o][v] && !repeat_q[b];
+        assign served = then && depart[b][o] && hold_q[b][o][v] && (pick_q[b] == held);
+
+        assign vc_missed[v] = missed;
+        assign vc_retry[v]  = now && retry;
+
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            slot_mask_q[b][o][v] <= '0;
+            hold_q[b][o][v]      <= 1'b0;
+          end else if (missed) begin
+            slot_mask_q[b][o][v] <= bank_vec_t'(mask_at(vec_t'(pick_q[b])));
+            hold_q[b][o][v]      <= 1'b1;
+          end else if (served) begin
+            slot_mask_q[b][o][v] <= bank_vec_t'(mask_after(vec_t'(pick_q[b])));
+            hold_q[b][o][v]      <= 1'b0;
+          end else if (now && !retry) begin
+            slot_mask_q[b][o][v] <= bank_vec_t'(mask_after(vec_t'(chosen_pick[b])));
+            hold_q[b][o][v]      <= 1'b0;
+          end
+        end
+      end
+
+      for (genvar v = Vc2; v < NumVcs; v++) begin : g_vc2
+        assign slot_mask_q[b][o][v] = '0;
+        assign hold_q[b][o][v]      = 1'b0;
+        assign vc_missed[v]         = 1'b0;
+        assign vc_retry[v]          = 1'b0;
       end
     end
   end

@@ -50,6 +50,7 @@ struct nomination {
     int valid;
     int slot;
     int output;
+    int repeat;
     unsigned outputs;
     int first;
     unsigned blocked;
@@ -301,7 +302,7 @@ static void apply_grants(struct sim *sim, const struct grant grants[PORTS], unsi
                         in->slot_pointer[bank][o] = (nom->slot + 1) % SLOTS;
                         in->slot_hold[bank][o] = 0;
                     }
-                } else if (!in->slot_hold[bank][o]) {
+                } else if (!in->slot_hold[bank][o] && !nom->repeat) {
                     in->slot_pointer[bank][o] = nom->slot;
                     in->slot_hold[bank][o] = 1;
                 }
@@ -506,6 +507,13 @@ static int step(struct sim *sim, long cycle, int measure)
             in->owed[v] -= in->pulse[v];
         }
         offer_flit(sim, i);
+        for (int bank = 0; bank < MAX_BANKS; bank++) {
+            const struct nomination *old = &in->nominated[bank];
+            struct nomination *new = &next[i][bank];
+
+            new->repeat = new->valid && old->valid && new->slot == old->slot &&
+                          grants[new->output].input == i && grants[new->output].bank == bank;
+        }
         memcpy(in->nominated, next[i], sizeof in->nominated);
     }
     return check_credits(sim);

@@ -248,8 +248,14 @@ slice). Its candidates are the routed slots with a pending branch that has
 room, including the slot routed in this cycle. Room here is read from the
 registered credit counters and queue counts, so it is a hint that may be one
 grant out of date. The bank that goes first picks the first output with a
-candidate of its bank from its output pointer, then the first candidate slot
-with a branch there from that output's slot pointer. It nominates that slot
+candidate of its bank from its output pointer, then the first VC with a
+candidate there from that output's VC pointer, then the first candidate slot of
+that VC from the slot pointer of that output and VC. The VC is the one the
+branch takes at that output, the pool at the local output. Keeping the turns of
+each VC apart matters when one VC has room only now and then. A shared slot
+pointer moved past that VC's slots whenever it had none, and a slot of that VC
+behind freshly refilled lower ones waited without bound (found by the allocator
+testbench). It nominates that slot
 with every branch that has room. The other bank does the same among its own
 slots, after removing the outputs the first bank nominated, so the two
 nominations name disjoint outputs. On VC2 only the head is a candidate, so

@@ -535,46 +535,46 @@ see the outcome in the cycle of the grant and shows what the delay costs.
      - 84.5%
    * - One nomination, P6 and P7
      - 1
-     - 67.6%
-     - 69.4%
-     - 69.1%
-     - 72.0%
-     - 75.8%
+     - 66.4%
+     - 65.4%
+     - 71.4%
+     - 74.2%
+     - 81.8%
    * - One nomination, P6 and P7
      - 2
-     - 69.1%
-     - 67.5%
-     - 70.5%
-     - 71.5%
-     - 74.4%
+     - 65.4%
+     - 66.4%
+     - 75.3%
+     - 71.6%
+     - 81.3%
    * - One nomination, P6 and P7
      - 3
-     - 69.2%
-     - 70.2%
-     - 69.1%
+     - 67.3%
+     - 65.7%
      - 71.6%
-     - 75.0%
+     - 73.9%
+     - 80.0%
    * - Two banks, P6 and P7
      - 1
-     - 86.4%
-     - 89.1%
-     - 93.3%
-     - 95.8%
-     - 97.2%
+     - 90.4%
+     - 85.8%
+     - 95.4%
+     - 94.9%
+     - 98.9%
    * - Two banks, P6 and P7
      - 2
-     - 91.6%
-     - 88.1%
-     - 92.3%
+     - 90.0%
+     - 87.0%
+     - 95.9%
      - 96.5%
-     - 97.7%
+     - 96.3%
    * - Two banks, P6 and P7
      - 3
-     - 88.7%
-     - 86.0%
-     - 96.8%
-     - 95.1%
-     - 96.1%
+     - 87.4%
+     - 89.5%
+     - 95.6%
+     - 94.2%
+     - 98.2%
 
 An earlier run of the model left the second bank's nomination record
 uninitialised in the one-nomination form, and a stale slot number from it was
@@ -593,8 +593,10 @@ The shipped rules, which the RTL follows, are:
 * A candidate is an occupied slot that is routed, or routed in this cycle, and
   that has a pending branch whose VC has room by the registered counters.
 * The first bank takes the first output with a candidate from its output
-  pointer, then the first candidate for that output from its slot pointer for
-  that output, and nominates that slot with all its candidate branches. The
+  pointer, then the first VC with a candidate for that output from its VC
+  pointer for that output (the VC the branch takes there, the pool at the local
+  output), then the first candidate of that VC from its slot pointer for that
+  output and VC, and nominates that slot with all its candidate branches. The
   second bank does the same without the outputs that the first bank
   nominated. After reset bank 0 goes first. When the first bank is granted an
   output that it took from a candidate of the second bank, the second bank
@@ -604,13 +606,16 @@ The shipped rules, which the RTL follows, are:
   VC2 mark rule, or a queue entry at the local output), it picks a VC round
   robin, then an input of that VC round robin, and moves both pointers past the
   grant. A flush token or release marker for the output takes it first.
-* At the nomination the bank's slot pointer of the chosen output moves past
-  the nominated spike slot (a VC2 head leaves it alone). In the cycle after
-  the nomination, a grant moves the bank's output pointer past the first
-  granted output. A miss puts the output pointer on the first nominated
-  output, so that output is tried first again, and the slot pointer of the
-  chosen output back on the missed slot, where it stays until that slot is
-  granted there or is no longer a candidate.
+* At the nomination the bank's VC pointer of the chosen output moves past the
+  nominated VC, and the slot pointer of that output and VC past the nominated
+  spike slot (the VC2 head has no slot pointer). In the cycle after the
+  nomination, a grant moves the bank's output pointer past the first granted
+  output. A miss puts the output pointer on the first nominated output, so
+  that output is tried first again, and the VC and slot pointers of the chosen
+  output back on the missed VC and slot, where they stay until that slot is
+  granted there or is no longer a candidate. A nomination of the slot that its
+  chosen output grants in the same cycle is ignored there, and its miss moves
+  no pointer.
 * The slot leaves on every output that granted it in that cycle, and it is
   freed with its last branch. Slots of one VC freed in one cycle return their
   credits one per cycle.

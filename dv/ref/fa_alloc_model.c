@@ -50,6 +50,7 @@ struct nomination {
     int valid;
     int slot;
     int output;
+    int vc;
     int repeat;
     unsigned outputs;
     int first;
@@ -66,8 +67,11 @@ struct input {
     int arrival_out;
     int first_bank;
     int output_pointer[MAX_BANKS];
-    int slot_pointer[MAX_BANKS][PORTS];
-    int slot_hold[MAX_BANKS][PORTS];
+    /* The review rules keep a VC pointer per output and a slot pointer per
+     * output and VC, the earlier forms one slot pointer per output (VC 0) */
+    int slot_pointer[MAX_BANKS][PORTS][VCS];
+    int slot_hold[MAX_BANKS][PORTS][VCS];
+    int vc_pointer[MAX_BANKS][PORTS];
     struct nomination nominated[MAX_BANKS];
 };
 
@@ -115,6 +119,12 @@ static int pick(struct sim *sim, int range)
 static int bank_of(const struct sim *sim, int slot)
 {
     return sim->form->banks == 2 ? slot & 1 : 0;
+}
+
+/* VC that a slot's branch takes at an output, its pool at the local output */
+static int vc_class(const struct input *in, int slot, int output)
+{
+    return output == LOCAL ? in->slot[slot].vc : in->slot[slot].out_vc[output];
 }
 
 /* Tile (1, 1) of a 4 by 4 torus has no dateline, so straight on keeps the VC and a turn takes VC0 */
@@ -216,6 +226,7 @@ static void input_stage(struct sim *sim, long cycle, struct nomination next[PORT
             unsigned wanted = 0;
             unsigned any = 0;
             int chosen_output;
+            int chosen_vc;
             int chosen_slot = -1;
 
             next[i][bank].valid = 0;
@@ -244,24 +255,49 @@ static void input_stage(struct sim *sim, long cycle, struct nomination next[PORT
                 continue;
 
             chosen_output = first_from(any, in->output_pointer[bank]);
-            for (int k = 0; k < SLOTS && chosen_slot < 0; k++) {
-                int s = (in->slot_pointer[bank][chosen_output] + k) % SLOTS;
+            chosen_vc = 0;
+            if (sim->form->review) {
+                unsigned vcs = 0;
 
-                if (offer[s] & (1u << chosen_output))
+                for (int s = 0; s < SLOTS; s++)
+                    if (offer[s] & (1u << chosen_output))
+                        vcs |= 1u << vc_class(in, s, chosen_output);
+                for (int k = 0; k < VCS; k++) {
+                    int v = (in->vc_pointer[bank][chosen_output] + k) % VCS;
+
+                    if (vcs & (1u << v)) {
+                        chosen_vc = v;
+                        break;
+                    }
+                }
+            }
+            for (int k = 0; k < SLOTS && chosen_slot < 0; k++) {
+                int s = (in->slot_pointer[bank][chosen_output][chosen_vc] + k) % SLOTS;
+
+                if ((offer[s] & (1u << chosen_output)) &&
+                    (!sim->form->review || vc_class(in, s, chosen_output) == chosen_vc))
                     chosen_slot = s;
             }
 
             next[i][bank].valid = 1;
             next[i][bank].slot = chosen_slot;
             next[i][bank].output = chosen_output;
-            /* With the review rules the slot pointer moves at the nomination, so
-             * the next cycle asks for another slot while this one's outcome is
-             * not known, unless it holds a missed slot, which is then asked
-             * for again until it is granted or stops being a candidate */
-            if (sim->form->review && !(in->slot_hold[bank][chosen_output] &&
-                                       in->slot_pointer[bank][chosen_output] == chosen_slot)) {
-                in->slot_pointer[bank][chosen_output] = (chosen_slot + 1) % SLOTS;
-                in->slot_hold[bank][chosen_output] = 0;
+            next[i][bank].vc = chosen_vc;
+            /* With the review rules the VC and slot pointers move at the
+             * nomination, so the next cycle asks for another slot while this
+             * one's outcome is not known, unless they hold a missed slot, which
+             * is then asked for again until it is granted or stops being a
+             * candidate */
+            if (sim->form->review) {
+                int *pointer = &in->slot_pointer[bank][chosen_output][chosen_vc];
+                int *hold = &in->slot_hold[bank][chosen_output][chosen_vc];
+                int retry = *hold && *pointer == chosen_slot;
+
+                if (!retry) {
+                    *pointer = (chosen_slot + 1) % SLOTS;
+                    *hold = 0;
+                    in->vc_pointer[bank][chosen_output] = (chosen_vc + 1) % VCS;
+                }
             }
             next[i][bank].outputs = offer[chosen_slot];
             taken |= offer[chosen_slot];
@@ -293,18 +329,21 @@ static void apply_grants(struct sim *sim, const struct grant grants[PORTS], unsi
             for (int o = 0; o < PORTS; o++)
                 if (grants[o].input == i && grants[o].bank == bank)
                     sent |= 1u << o;
-            /* A miss holds the slot pointer on the missed slot until the output grants */
-            if (sim->form->review) {
+            /* A miss holds the VC and slot pointers on the missed slot until
+             * the output grants it (the VC2 head has no slot pointer) */
+            if (sim->form->review && nom->vc < 2) {
                 int o = nom->output;
+                int v = nom->vc;
 
                 if (sent & (1u << o)) {
-                    if (in->slot_hold[bank][o] && in->slot_pointer[bank][o] == nom->slot) {
-                        in->slot_pointer[bank][o] = (nom->slot + 1) % SLOTS;
-                        in->slot_hold[bank][o] = 0;
+                    if (in->slot_hold[bank][o][v] && in->slot_pointer[bank][o][v] == nom->slot) {
+                        in->slot_pointer[bank][o][v] = (nom->slot + 1) % SLOTS;
+                        in->slot_hold[bank][o][v] = 0;
                     }
-                } else if (!in->slot_hold[bank][o] && !nom->repeat) {
-                    in->slot_pointer[bank][o] = nom->slot;
-                    in->slot_hold[bank][o] = 1;
+                } else if (!in->slot_hold[bank][o][v] && !nom->repeat) {
+                    in->slot_pointer[bank][o][v] = nom->slot;
+                    in->slot_hold[bank][o][v] = 1;
+                    in->vc_pointer[bank][o] = v;
                 }
             }
             if (!sent) {
@@ -317,7 +356,7 @@ static void apply_grants(struct sim *sim, const struct grant grants[PORTS], unsi
             in->output_pointer[bank] = (first_from(sent, in->output_pointer[bank]) + 1) % PORTS;
             for (int o = 0; o < PORTS; o++)
                 if ((sent & (1u << o)) && !sim->form->review)
-                    in->slot_pointer[bank][o] = (nom->slot + 1) % SLOTS;
+                    in->slot_pointer[bank][o][0] = (nom->slot + 1) % SLOTS;
 
             slot->pending &= ~sent;
             if (!slot->pending)

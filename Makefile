@@ -152,25 +152,6 @@ synth:
 	@grep -A3 "Chip area for module" $(BUILD)/syn/reports/asap7/fa_router/base/synth_stat.txt | head -3
 	@grep -E "^ +[0-9]+ +[0-9.E+]+ cells" $(BUILD)/syn/reports/asap7/fa_router/base/synth_stat.txt | head -1
 
-# Layout unit by unit at full size with the stock flow (outside CI)
-PNR_UNITS ?= fa_mc_alloc fa_input_port fa_route_unit fa_crossbar fa_output_port \
-             fa_flush_unit fa_local_port fa_mgmt
-PNR_CORES ?= 4
-.PHONY: pnr pnr-check
-pnr:
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@for unit in $(or $(UNIT),$(PNR_UNITS)); do \
-	   mkdir -p $(BUILD)/pnr/$$unit; \
-	   echo "layout $$unit"; \
-	   $(MAKE) -C $(BUILD)/pnr/$$unit -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
-	     WORK_HOME=$(abspath $(BUILD)/pnr/$$unit) UNIT=$$unit NUM_CORES=$(PNR_CORES) \
-	     > $(BUILD)/pnr/$$unit/flow.log 2>&1 || echo "FAIL flow $$unit, see $(BUILD)/pnr/$$unit/flow.log"; \
-	 done
-	@$(MAKE) --no-print-directory pnr-check
-
-pnr-check:
-	@syn/pnr/check_pnr.sh $(BUILD)/pnr $(or $(UNIT),$(PNR_UNITS))
-
 # Synthesis with the slice hierarchy kept, and its slow-corner timing with the
 # critical path of each pipeline cycle (outside CI)
 SLICE_RESULTS = $(abspath $(BUILD)/syn-slices)/results/asap7/fa_router/base

@@ -372,7 +372,10 @@ module tb_router;
   // what a spike from a torus port needs, because the model has no other entry
   // point at a torus input. A core spike is counted again when the core reports
   // it to the model, so its hop counts are taken back here.
-  function automatic int model_hop(int in_port, int in_vc, int tree, output int vc1_mask);
+  // With keep_counts set the counts stay, for core beats that are not reported
+  // to the model.
+  function automatic int model_hop(int in_port, int in_vc, int tree, output int vc1_mask,
+                                   input bit keep_counts = 0);
     int own_vc1;
     int turns;
     int disabled;
@@ -382,7 +385,7 @@ module tb_router;
     longint counted[NumErrClasses];
     for (int n = 0; n < NumErrClasses; n++) counted[n] = fa_ref_errors(pos_x, pos_y, n);
     hop = fa_ref_hop(pos_x, pos_y, in_port, in_vc, tree, vc1_mask);
-    if (in_port == Local)
+    if (in_port == Local && !keep_counts)
       for (int n = 0; n < NumErrClasses; n++)
       fa_ref_add_errors(pos_x, pos_y, n, int'(counted[n] - fa_ref_errors(pos_x, pos_y, n)));
 

@@ -1146,6 +1146,7 @@ task automatic run_test(string name);
     "vc2_paths": test_vc2_paths();
     "vc2_mark": test_vc2_mark();
     "reset_held_flits": test_reset_held_flits();
+    "table_write_traffic_full": test_table_write_traffic_full();
     default: fail("tb", {"unknown test ", name});
   endcase
 endtask
@@ -1276,3 +1277,424 @@ task automatic test_vc2_slot_order();
                                        west_vc2[i], sent[i]));
   final_checks();
 endtask
+
+// Traced traffic: every spike of the tests below is followed from its input to
+// its outputs, and feeders keep the chosen inputs offered a flit in every cycle
+typedef struct {
+  flit_t  flit;
+  int     in_port;
+  int     in_vc;
+  longint arrived;
+  int     delivered;
+  longint first_out;
+} traced_t;
+
+traced_t traced[int unsigned];
+bit      tracing_started = 0;
+
+// Activity counts of a measured window
+bit      counting = 0;
+longint  counted_cycles = 0;
+longint  input_count[5];
+longint  output_count[5];
+
+// A disabled port under watch from the end of cycle watch_from
+int      watch_port = -1;
+longint  watch_from = 0;
+longint  dead_arrivals = 0;
+longint  late_outputs = 0;
+longint  late_from_input = 0;
+string   late_detail = "";
+longint  credits_after = 0;
+
+// Feeders
+bit      feed_on[5];
+int      feed_trees[5][$];
+int      feed_step = 0;
+bit      feed_union = 0;
+int      union_mask[5];
+
+function automatic int peer_queued(int port, int vc);
+  int size;
+  case (vc)
+    0: `GET_PEER(port, size, tx_queue_0.size())
+    1: `GET_PEER(port, size, tx_queue_1.size())
+    default: `GET_PEER(port, size, tx_queue_2.size())
+  endcase
+  return size;
+endfunction
+
+function automatic int peer_credit(int port, int vc);
+  int count;
+  `GET_PEER(port, count, tx_count[vc])
+  return count;
+endfunction
+
+// Outputs a spike from an input may take at a tile of the 4 by 4 torus
+function automatic int legal_outputs(int in_port, int x, int y);
+  int datelines = 0;
+  int vc1;
+  int turns;
+  int disabled;
+  int no_branch;
+  for (int p = 0; p < 4; p++) if (dateline_out(p, x, y, 4, 4)) datelines |= 1 << p;
+  return spike_branches(in_port, 0, 'h1F, 'hF, datelines, vc1, turns, disabled, no_branch);
+endfunction
+
+function automatic int random_mask(int legal, int min_bits);
+  int mask;
+  do mask = $urandom & legal; while ($countones(mask) < min_bits);
+  return mask;
+endfunction
+
+// Mostly single destinations, so that the outputs are not all oversubscribed
+function automatic int random_tree_mask(int legal);
+  int mask;
+  if (chance(40)) return random_mask(legal, 2);
+  do mask = 1 << ($urandom % 5); while ((mask & legal) == 0);
+  return mask;
+endfunction
+
+// Expectation of a spike as it leaves the router. With feed_union set it may
+// leave on any legal output and the test settles its branches afterwards.
+function automatic void trace_spike(int in_port, int in_vc, flit_t flit);
+  traced_t rec;
+  expect_t entry;
+  int hop;
+  int vc1_mask;
+  int turns;
+  int disabled;
+  int no_branch;
+  rec.flit = flit;
+  rec.in_port = in_port;
+  rec.in_vc = in_vc;
+  rec.arrived = -1;
+  rec.delivered = 0;
+  rec.first_out = -1;
+  if (feed_union) begin
+    hop = union_mask[in_port];
+    void'(spike_branches(in_port, in_vc, hop, port_enable, dateline_outputs, vc1_mask, turns,
+                         disabled, no_branch));
+  end else if (in_port != Local && !port_enable[in_port]) begin
+    // Dropped at the disabled port, counted where it arrives
+    hop = 0;
+    vc1_mask = 0;
+  end else begin
+    hop = model_hop(in_port, in_vc, ftree(flit), vc1_mask, 1);
+  end
+  entry.torus_mask = hop & 'hF;
+  entry.vc1_mask = vc1_mask;
+  entry.flit = flit;
+  entry.step = feed_step;
+  entry.in_port = in_port;
+  if (entry.torus_mask != 0) expected[fid(flit)] = entry;
+  if (hop[Local]) core.expect_side(flit, feed_step);
+  traced[fid(flit)] = rec;
+endfunction
+
+// One spike offered on an input. Core beats are not reported to the model,
+// since trace_spike has already taken their hop.
+function automatic flit_t offer(int port, int vc, int tree);
+  flit_t flit;
+  if (port == Local) begin
+    flit = make_spike(feed_step, tree, pos_x, pos_y, next_id++);
+    trace_spike(Local, 0, flit);
+    void'(core.queue_beat(core.spike_beat(feed_step, flit), feed_step, 0, 0));
+  end else begin
+    flit = make_spike(feed_step, tree, pos_x + 16, pos_y + 16, next_id++);
+    trace_spike(port, vc, flit);
+    `ON_PEER(port, send(vc, flit))
+  end
+  return flit;
+endfunction
+
+function automatic bit offer_ready(int port);
+  if (port == Local) return core.beats.size() == 0;
+  return peer_queued(port, 0) == 0 && peer_queued(port, 1) == 0 && peer_credit(port, 0) > 0;
+endfunction
+
+function automatic int outstanding_from(int port);
+  int count = 0;
+  foreach (traced[id])
+    if (traced[id].in_port == port && (expected.exists(id) || core.side_step.exists(traced[id].flit)))
+      count++;
+  return count;
+endfunction
+
+function automatic void note_arrival(int unsigned id);
+  if (traced.exists(id) && traced[id].arrived < 0) traced[id].arrived = cycle;
+endfunction
+
+function automatic void note_departure(int unsigned id, int port);
+  if (!traced.exists(id)) return;
+  if (watch_port >= 0 && port != Local && cycle > watch_from + 1 && traced[id].in_port == watch_port) begin
+    if (late_from_input++ == 0)
+      late_detail = $sformatf("spike id %0d, valid at the input in cycle %0d, left %s in cycle %0d",
+                              id, traced[id].arrived, port_name(port), cycle);
+  end
+  traced[id].delivered |= 1 << port;
+  if (traced[id].first_out < 0) traced[id].first_out = cycle;
+endfunction
+
+// Port monitor, sampling each cycle at the edge that ends it
+task automatic trace_ports();
+  forever begin
+    @(posedge clk);
+    if (counting) counted_cycles++;
+    for (int p = 0; p < 4; p++) begin
+      if (in_valid[p]) begin
+        if (counting) input_count[p]++;
+        if (p == watch_port && cycle > watch_from) dead_arrivals++;
+        if (ftype(in_flit[p]) == TypeSpike) note_arrival(fid(in_flit[p]));
+      end
+      if (out_valid[p]) begin
+        if (counting) output_count[p]++;
+        if (p == watch_port && cycle > watch_from + 1) late_outputs++;
+        if (out_vc[p] < 2 && ftype(out_flit[p]) == TypeSpike) note_departure(fid(out_flit[p]), p);
+      end
+      if (p == watch_port && cycle > watch_from + 1 && in_credit[p] != 0) credits_after++;
+    end
+    if (inj_tvalid && inj_tready) begin
+      if (counting) input_count[Local]++;
+      if (ftype(inj_tdata) == TypeSpike) note_arrival(fid(inj_tdata));
+    end
+    if (ej_tvalid && ej_tready) begin
+      if (counting) output_count[Local]++;
+      note_departure(fid(ej_tdata), Local);
+    end
+  end
+endtask
+
+// Feeders act at the falling edge, so that a flit queued there leaves at the
+// next rising edge whenever its VC has a credit
+task automatic feed_inputs();
+  forever begin
+    @(negedge clk);
+    for (int p = 0; p < 4; p++)
+      if (feed_on[p])
+        for (int vc = 0; vc < 2; vc++)
+          if (!(vc == 0 && dateline_in(p, pos_x, pos_y, width, height)) && peer_queued(p, vc) == 0)
+            void'(offer(p, vc, feed_trees[p][$urandom % feed_trees[p].size()]));
+    if (feed_on[Local] && core.beats.size() < 2)
+      void'(offer(Local, 0, feed_trees[Local][$urandom % feed_trees[Local].size()]));
+  end
+endtask
+
+task automatic start_tracing();
+  if (tracing_started) return;
+  tracing_started = 1;
+  fork
+    trace_ports();
+    begin
+      seed_branch();
+      feed_inputs();
+    end
+  join_none
+endtask
+
+function automatic void clear_counts();
+  counted_cycles = 0;
+  foreach (input_count[p]) input_count[p] = 0;
+  foreach (output_count[p]) output_count[p] = 0;
+endfunction
+
+function automatic void feed_all(bit on);
+  foreach (feed_on[p]) feed_on[p] = on;
+endfunction
+
+function automatic real share(longint count, longint cycles);
+  return cycles == 0 ? 0.0 : 100.0 * real'(count) / real'(cycles);
+endfunction
+
+// Route table writes under full load
+typedef struct {
+  longint at;
+  int     hop[2];
+} version_t;
+
+version_t history[int][$];
+
+// A new entry in the model and the shadow, with its hop from both spike VCs
+function automatic void add_version(int tree, int in_port, int mask, longint at);
+  version_t version;
+  int vc1_mask;
+  set_entry(tree, mask);
+  fa_ref_set_entry(pos_x, pos_y, tree, mask);
+  version.at = at;
+  version.hop[0] = model_hop(in_port, 0, tree, vc1_mask, 1);
+  version.hop[1] = in_port == Local ? version.hop[0] : model_hop(in_port, 1, tree, vc1_mask, 1);
+  history[tree].push_back(version);
+endfunction
+
+// Every input offered a flit in every cycle in which it holds a credit, and
+// APB writes to entries of the trees in use every 3 to 6 cycles
+task automatic test_table_write_traffic_full();
+  int first_tree = 1000;
+  int trees_per_input = 8;
+  int legal[5];
+  int warmup = 300;
+  int baseline = 1000;
+  int window = 2500;
+  int step = step_now;
+  longint base_in[5];
+  longint base_out[5];
+  longint base_cycles;
+  longint window_end;
+  longint last_write = -1;
+  longint gap_min = 1000;
+  longint gap_max = 0;
+  longint gap_sum = 0;
+  int writes = 0;
+  int entries_written = 0;
+  int entries_changed = 0;
+  int checked = 0;
+  int spanning = 0;
+  int took_other = 0;
+  int shown = 0;
+
+  reset_plan();
+  history.delete();
+  for (int i = 0; i < 5; i++) begin
+    legal[i] = legal_outputs(i, 1, 1);
+    union_mask[i] = legal[i];
+    feed_trees[i].delete();
+    for (int k = 0; k < trees_per_input; k++) begin
+      set_entry(first_tree + trees_per_input * i + k, random_tree_mask(legal[i]));
+      feed_trees[i].push_back(first_tree + trees_per_input * i + k);
+    end
+  end
+  configure(4, 4, 1, 1, 'hF);
+  for (int i = 0; i < 5; i++)
+    foreach (feed_trees[i][k])
+      add_version(feed_trees[i][k], i, table_shadow[feed_trees[i][k]], -1_000_000);
+
+  traced.delete();
+  feed_union = 1;
+  feed_step = step;
+  core.ready_percent = 100;
+  start_tracing();
+  feed_all(1);
+  repeat (warmup) @(posedge clk);
+
+  // Load without writes, for comparison
+  clear_counts();
+  counting = 1;
+  repeat (baseline) @(posedge clk);
+  counting = 0;
+  base_cycles = counted_cycles;
+  foreach (base_in[p]) base_in[p] = input_count[p];
+  foreach (base_out[p]) base_out[p] = output_count[p];
+
+  // Write period. A table write takes a setup, an access and at least one wait
+  // cycle, so 0 to 3 idle cycles between writes give one every 3 to 6 cycles.
+  clear_counts();
+  counting = 1;
+  window_end = cycle + window;
+  while (cycle < window_end) begin
+    int word;
+    int in_port;
+    logic [3:0] strobes;
+    logic [31:0] data;
+    logic [31:0] unused;
+    logic err;
+    longint done_at;
+    repeat (pick(0, 3)) @(posedge clk);
+    word = first_tree / 4 + int'($urandom % (5 * trees_per_input / 4));
+    in_port = (word * 4 - first_tree) / trees_per_input;
+    strobes = 4'(pick(1, 15));
+    data = $urandom;
+    for (int k = 0; k < 4; k++)
+      if (strobes[k]) data[8*k+:5] = 5'(random_tree_mask(legal[in_port]));
+    apb.transfer(1, 14'((RegTable + word) << 2), data, strobes, unused, err, 1);
+    done_at = cycle;
+    if (err) fail("table", $sformatf("pslverr on the write of table word 0x%03h", word));
+    for (int k = 0; k < 4; k++)
+      if (strobes[k]) begin
+        int tree = word * 4 + k;
+        entries_written++;
+        if (int'(data[8*k+:5]) != table_shadow[tree]) entries_changed++;
+        add_version(tree, in_port, int'(data[8*k+:5]), done_at);
+      end
+    if (last_write >= 0) begin
+      longint gap = done_at - last_write;
+      if (gap < gap_min) gap_min = gap;
+      if (gap > gap_max) gap_max = gap;
+      gap_sum += gap;
+    end
+    last_write = done_at;
+    writes++;
+  end
+  counting = 0;
+  feed_all(0);
+  wait_quiet();
+
+  // Each spike left on exactly the outputs of one version of its entry. A
+  // version counts from 3 cycles before the completion of its write to 3 cycles
+  // after the completion of the next one, and the spike was routed between its
+  // arrival and 2 cycles before its first departure.
+  foreach (traced[id]) begin
+    traced_t rec = traced[id];
+    int tree = ftree(rec.flit);
+    int hops_allowed = 0;
+    int in_effect = 0;
+    int matched = -1;
+    longint latest;
+    checked++;
+    if (rec.arrived < 0 || rec.delivered == 0) begin
+      if (shown++ < 5)
+        fail("table", $sformatf("spike id %0d from %s (tree %0d) arrived in cycle %0d, left on 0x%02x",
+                                id, port_name(rec.in_port), tree, rec.arrived, rec.delivered));
+      continue;
+    end
+    latest = rec.first_out - 2;
+    foreach (history[tree][k]) begin
+      longint opens = k == 0 ? -1_000_000 : history[tree][k].at - 3;
+      longint closes = k + 1 < history[tree].size() ? history[tree][k+1].at + 3 : 64'sh7FFF_FFFF_FFFF;
+      if (history[tree][k].at <= rec.arrived) in_effect = k;
+      if (opens <= latest && closes >= rec.arrived) begin
+        hops_allowed |= 1 << history[tree][k].hop[rec.in_vc];
+        if (history[tree][k].hop[rec.in_vc] == rec.delivered) matched = k;
+      end
+    end
+    if ($countones(hops_allowed) > 1) spanning++;
+    if (matched < 0) begin
+      if (shown++ < 5) begin
+        string allowed = "";
+        for (int m = 0; m < 32; m++) if (hops_allowed[m]) allowed = {allowed, $sformatf(" 0x%02x", m)};
+        fail("table", $sformatf(
+             "spike id %0d from %s VC%0d, tree %0d, arrived in cycle %0d, first out in %0d: left on 0x%02x, entry versions then give%s",
+             id, port_name(rec.in_port), rec.in_vc, tree, rec.arrived, rec.first_out,
+             rec.delivered, allowed));
+      end
+    end else if (history[tree][matched].hop[rec.in_vc] != history[tree][in_effect].hop[rec.in_vc]) begin
+      took_other++;
+    end
+    expected.delete(id);
+    core.side_step.delete(rec.flit);
+  end
+
+  $display("Table writes under full load: %0d writes, %0d entries (%0d changed), completions %0d to %0d cycles apart, mean %0.2f",
+           writes, entries_written, entries_changed, gap_min, gap_max,
+           writes > 1 ? real'(gap_sum) / real'(writes - 1) : 0.0);
+  $display("%0d spikes checked, %0d with more than one route possible, %0d took an entry other than the one at arrival",
+           checked, spanning, took_other);
+  $display("Activity in %% of cycles, %0d cycles without writes, %0d cycles with writes (no figure in the specification for this load)",
+           base_cycles, counted_cycles);
+  $display("%-6s %10s %10s %10s %10s", "port", "in, idle", "in, writes", "out, idle", "out, writes");
+  for (int p = 0; p < 5; p++)
+    $display("%-6s %9.1f%% %9.1f%% %9.1f%% %9.1f%%", port_name(p), share(base_in[p], base_cycles),
+             share(input_count[p], counted_cycles), share(base_out[p], base_cycles),
+             share(output_count[p], counted_cycles));
+
+  close_step(step);
+  step_now++;
+  final_checks();
+
+  // The table holds the last version of every entry, with bits 7:5 clear
+  for (int word = first_tree / 4; word < (first_tree + 5 * trees_per_input) / 4; word++) begin
+    logic [31:0] value = '0;
+    for (int k = 0; k < 4; k++) value[8*k+:8] = 8'(table_shadow[word*4+k]);
+    check_word(RegTable + word, value, '1, "table word after the writes");
+  end
+endtask
+

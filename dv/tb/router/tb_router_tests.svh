@@ -1147,6 +1147,7 @@ task automatic run_test(string name);
     "vc2_mark": test_vc2_mark();
     "reset_held_flits": test_reset_held_flits();
     "table_write_traffic_full": test_table_write_traffic_full();
+    "disable_after_nomination": test_disable_after_nomination();
     default: fail("tb", {"unknown test ", name});
   endcase
 endtask
@@ -1696,5 +1697,209 @@ task automatic test_table_write_traffic_full();
     for (int k = 0; k < 4; k++) value[8*k+:8] = 8'(table_shadow[word*4+k]);
     check_word(RegTable + word, value, '1, "table word after the writes");
   end
+endtask
+
+// Port disable timed against the hop of one flit, then a rejoin. Kind 0 times
+// it to a flit on the port's input among others, kind 1 to a flit alone in that
+// input, kind 2 to a flit from the opposite input toward the port's output.
+// Kind 3 is kind 2 with the output's VC1 credits held, so that the opposite
+// input's VC1 pool is full of slots whose last branch waits for the output.
+task automatic test_disable_after_nomination();
+  for (int port = 0; port < 4; port++)
+    for (int kind = 0; kind < 4; kind++) disable_phase(port, kind);
+endtask
+
+task automatic disable_phase(int port, int kind);
+  int source = kind >= 2 ? opposite(port) : port;
+  int step = step_now;
+  string what;
+  flit_t probe;
+  traced_t probe_rec;
+  longint disabled_at;
+  logic [31:0] unused;
+  logic err;
+  int removed = 0;
+  int discarded = 0;
+  int lost = 0;
+  int waited = 0;
+  bit ready;
+  longint sent_before;
+
+  case (kind)
+    0: what = {port_name(port), " input, among others"};
+    1: what = {port_name(port), " input, alone"};
+    2: what = {port_name(port), " output"};
+    default: what = {port_name(port), " output, VC1 pool full"};
+  endcase
+
+  // Trees of at least two branches, so that no spike loses all of them
+  reset_plan();
+  for (int i = 0; i < 5; i++) begin
+    int legal = legal_outputs(i, 1, 1);
+    feed_trees[i].delete();
+    for (int k = 0; k < 8; k++) begin
+      set_entry(1100 + 8 * i + k, random_mask(legal, 2));
+      feed_trees[i].push_back(1100 + 8 * i + k);
+    end
+    if (i < 4) set_entry(1140 + i, (1 << opposite(i)) | (1 << Local));
+  end
+  configure(4, 4, 1, 1, 'hF);
+  traced.delete();
+  feed_union = 0;
+  feed_step = step;
+  watch_port = -1;
+  core.ready_percent = 100;
+  start_tracing();
+  if (kind == 3) hold_credit(port, 1, 1);
+  feed_all(1);
+  repeat (pick(200, 400)) @(posedge clk);
+
+  // Source link idle with a VC0 credit, and for kinds 1 and 2 its input empty.
+  // In kind 3 the source's VC1 queue waits for credits that do not come while
+  // the pool is full, so the probe is the only flit ready to go.
+  feed_on[source] = 0;
+  do begin
+    @(negedge clk);
+    waited++;
+    case (kind)
+      0: ready = offer_ready(source);
+      3: ready = peer_queued(source, 0) == 0 && peer_credit(source, 0) > 0 &&
+                 peer_credit(source, 1) == 0;
+      default: ready = offer_ready(source) && outstanding_from(source) == 0;
+    endcase
+  end while (!ready && waited < 1000);
+  if (!ready) begin
+    fail("tb", $sformatf("%s: the %s input did not drain", what, port_name(source)));
+    return;
+  end
+  probe = offer(source, 0, 1140 + source);
+
+  // The probe is valid at the input in cycle 0, the APB setup is in that cycle
+  // and the access in cycle 1, so PORT_ENABLE changes at the edge ending cycle 1
+  @(posedge clk);
+  feed_on[source] = 1;
+  apb.transfer(1, 14'(RegPortEnable << 2), 32'('hF & ~(1 << port)), 4'hF, unused, err, 1);
+  disabled_at = cycle;
+  port_enable &= ~(1 << port);
+  fa_ref_set_port_enable(pos_x, pos_y, port_enable);
+  watch_from = disabled_at;
+  dead_arrivals = 0;
+  late_outputs = 0;
+  late_from_input = 0;
+  credits_after = 0;
+  watch_port = port;
+  if (source != port) feed_on[port] = 0;
+  if (err || apb.last_wait_cycles != 0)
+    fail("disable", $sformatf("%s: PORT_ENABLE write with pslverr %b and %0d wait cycles", what,
+                              err, apb.last_wait_cycles));
+  if (traced[fid(probe)].arrived != disabled_at - 1)
+    fail("tb", $sformatf("%s: probe valid in cycle %0d, PORT_ENABLE written at the end of cycle %0d",
+                         what, traced[fid(probe)].arrived, disabled_at));
+  if (kind == 3 && peer_credit(source, 1) != 0)
+    fail("tb", $sformatf("%s: the %s peer holds %0d VC1 credits at the disable, so the pool is not full",
+                         what, port_name(source), peer_credit(source, 1)));
+
+  // The neighbour takes its side down a few cycles later, dropping what it holds
+  repeat (2) @(posedge clk);
+  feed_on[port] = 0;
+  repeat (3) @(posedge clk);
+  `ON_PEER(port, stop())
+  `ON_PEER(port, tx_queue_0.delete())
+  `ON_PEER(port, tx_queue_1.delete())
+  `ON_PEER(port, tx_queue_2.delete())
+  `ON_PEER(port, rx_due_0.delete())
+  `ON_PEER(port, rx_due_1.delete())
+  `ON_PEER(port, rx_due_2.delete())
+  hold_credit(port, 1, 0);
+  repeat (pick(100, 200)) @(posedge clk);
+  feed_all(0);
+  wait_quiet();
+
+  // Every freed slot of the other inputs returned its credit
+  for (int p = 0; p < 4; p++) if (p != port) `ON_PEER(p, check_quiet())
+
+  // Flits of the disabled input are discarded without a count, and no flit that
+  // arrived there from the cycle before the disable on may leave. Every waiting
+  // branch toward the disabled output is removed and counted.
+  foreach (traced[id]) begin
+    traced_t rec = traced[id];
+    int torus_left = expected.exists(id) ? expected[id].torus_mask : 0;
+    bit local_left = core.side_step.exists(rec.flit);
+    if (rec.in_port == port) begin
+      if (rec.delivered != 0 && (rec.arrived < 0 || rec.arrived >= disabled_at - 1))
+        fail("disable", $sformatf(
+             "%s: spike id %0d arrived in cycle %0d and left on 0x%02x after the disable at the end of cycle %0d",
+             what, id, rec.arrived, rec.delivered, disabled_at));
+      if (torus_left != 0 || local_left) discarded++;
+      expected.delete(id);
+      core.side_step.delete(rec.flit);
+    end else begin
+      if ((torus_left & ~(1 << port)) != 0 || local_left) begin
+        if (lost++ < 5)
+          fail("disable", $sformatf("%s: spike id %0d from %s never left on 0x%02x", what, id,
+                                    port_name(rec.in_port),
+                                    (torus_left & ~(1 << port)) | (local_left ? 'h10 : 0)));
+      end
+      if (torus_left[port]) begin
+        expect_t entry = expected[id];
+        removed++;
+        fa_ref_add_errors(pos_x, pos_y, ErrDisabledBranch, 1);
+        entry.torus_mask &= ~(1 << port);
+        if (entry.torus_mask == 0) expected.delete(id);
+        else expected[id] = entry;
+      end
+    end
+  end
+  fa_ref_add_errors(pos_x, pos_y, ErrDeadChannel, int'(dead_arrivals));
+
+  probe_rec = traced[fid(probe)];
+  if (kind < 2 && probe_rec.delivered != 0)
+    fail("disable", $sformatf("%s: probe left on 0x%02x although its input was disabled in its cycle 1",
+                              what, probe_rec.delivered));
+  if (kind == 2 && probe_rec.delivered != (1 << Local))
+    fail("disable", $sformatf("%s: probe left on 0x%02x, expected its local branch alone", what,
+                              probe_rec.delivered));
+  if (late_outputs != 0)
+    fail("disable", $sformatf("%s: %0d flits on the output from the second cycle after the disable",
+                              what, late_outputs));
+  if (late_from_input != 0)
+    fail("disable", $sformatf("%s: %0d flits of the disabled input left from the second cycle after the disable (first: %s)",
+                              what, late_from_input, late_detail));
+  $display("%s: disabled at the end of cycle %0d, %0d branches removed, %0d flits discarded, %0d dropped on arrival, %0d credit pulses from the second cycle on",
+           what, disabled_at, removed, discarded, dead_arrivals, credits_after);
+  close_step(step);
+  step_now++;
+  check_errors();
+
+  // Rejoin at the next step with fresh credits on both sides
+  watch_port = -1;
+  repeat (10) @(posedge clk);
+  apb.write_word(RegPortEnable, 'hF);
+  port_enable = 'hF;
+  fa_ref_set_port_enable(pos_x, pos_y, port_enable);
+  `ON_PEER(port, start(peer_credits[port], router_credits[port],
+                       dateline_in(port, pos_x, pos_y, width, height),
+                       dateline_out(port, pos_x, pos_y, width, height)))
+  `SET_PEER(port, rx_token_base, step_now)
+  for (int vc = 0; vc < 2; vc++) tokens_seen[port][vc] = step_now - token_base;
+  step = step_now;
+  feed_step = step;
+  feed_all(1);
+  repeat (pick(200, 400)) @(posedge clk);
+  feed_all(0);
+  wait_quiet();
+
+  // With its returns held the output sends exactly its initial credits
+  hold_credit(port, 0, 1);
+  sent_before = peer_received(port, 0);
+  for (int n = 0; n < router_credits[port] + 3; n++) void'(offer(opposite(port), 0, 1140 + opposite(port)));
+  repeat (100) @(posedge clk);
+  if (peer_received(port, 0) - sent_before != router_credits[port])
+    fail("disable", $sformatf("%s: after the rejoin the output sent %0d VC0 flits on %0d credits",
+                              what, peer_received(port, 0) - sent_before, router_credits[port]));
+  hold_credit(port, 0, 0);
+  close_step(step);
+  step_now++;
+  final_checks();
 endtask
 

@@ -189,6 +189,14 @@ the suite, and `make ci` lists it without counting it.
   its first pass (about 25 minutes a pass) and was stopped, and that of
   `fa_input_port` was stopped with 3,770 violations after its first pass.
   Their figures in the table are from global routing.
+- `router.disable_after_nomination` fails on the router RTL with the
+  one-stage allocator (`fa_mc_alloc`). When a port is disabled
+  at the edge that ends cycle 1 of a flit held in its input, that flit still
+  leaves on its torus branch in cycle 3, although the specification discards
+  every flit held in a disabled input. Branches toward a disabled output are
+  removed and counted as specified. The two-stage allocator is to stop the
+  grant in that cycle (see "Allocation" in the architecture), and the test is
+  listed as known until it passes there.
 - The unit layouts buffer every port, as the stock flow does, which adds
   about 45 ps per unit crossing that the full router would not have. The
   maximum port delays credit 40 ps of the neighbouring unit's clock insertion

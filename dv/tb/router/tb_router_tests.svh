@@ -1148,6 +1148,7 @@ task automatic run_test(string name);
     "reset_held_flits": test_reset_held_flits();
     "table_write_traffic_full": test_table_write_traffic_full();
     "disable_after_nomination": test_disable_after_nomination();
+    "consecutive_nominations": test_consecutive_nominations();
     default: fail("tb", {"unknown test ", name});
   endcase
 endtask
@@ -1903,3 +1904,92 @@ task automatic disable_phase(int port, int kind);
   final_checks();
 endtask
 
+// Two inputs one cycle apart toward one output VC with a single credit
+task automatic test_consecutive_nominations();
+  int pairs[4][3] = '{'{East, West, Local}, '{West, East, Local}, '{North, South, West},
+                      '{South, North, East}};
+  int rounds = 40;
+  int step = step_now;
+  longint started = cycle;
+
+  reset_plan();
+  for (int out = 0; out < 4; out++) set_entry(1300 + out, 1 << out);
+  foreach (router_credits[p]) router_credits[p] = 1;
+  configure(4, 4, 1, 1, 'hF);
+  traced.delete();
+  feed_union = 0;
+  feed_step = step;
+  feed_all(0);
+  watch_port = -1;
+  core.ready_percent = 100;
+  start_tracing();
+
+  foreach (pairs[n])
+    for (int order = 0; order < 2; order++) begin
+      int out = pairs[n][0];
+      int first = pairs[n][1+order];
+      int second = pairs[n][2-order];
+      longint first_min = 1000;
+      longint first_max = 0;
+      longint second_min = 1000;
+      longint second_max = 0;
+      longint second_sum = 0;
+      set_credit_delay(out, 1, 4);
+      for (int round = 0; round < rounds; round++) begin
+        flit_t early;
+        flit_t late;
+        int waited = 0;
+        int pending;
+
+        // Idle router and the output's credit back
+        do begin
+          @(posedge clk);
+          `GET_PEER(out, pending, rx_outstanding())
+          waited++;
+        end while ((expected.size() != 0 || core.side_step.size() != 0 || pending != 0) &&
+                   waited < 1000);
+        repeat (2 + pick(0, 3)) @(posedge clk);
+        @(negedge clk);
+        if (!offer_ready(first) || !offer_ready(second)) begin
+          fail("tb", $sformatf("round %0d toward %s: inputs not ready", round, port_name(out)));
+          return;
+        end
+        early = offer(first, 0, 1300 + out);
+        @(negedge clk);
+        late = offer(second, 0, 1300 + out);
+
+        waited = 0;
+        while ((traced[fid(early)].delivered == 0 || traced[fid(late)].delivered == 0) &&
+               waited++ < 200)
+          @(posedge clk);
+        if (traced[fid(late)].arrived != traced[fid(early)].arrived + 1)
+          fail("tb", $sformatf("round %0d toward %s: arrivals in cycles %0d and %0d", round,
+                               port_name(out), traced[fid(early)].arrived,
+                               traced[fid(late)].arrived));
+        if (traced[fid(early)].delivered != (1 << out) || traced[fid(late)].delivered != (1 << out)) begin
+          fail("consecutive", $sformatf("round %0d toward %s: spikes left on 0x%02x and 0x%02x",
+                                        round, port_name(out), traced[fid(early)].delivered,
+                                        traced[fid(late)].delivered));
+          return;
+        end
+        begin
+          longint first_latency = traced[fid(early)].first_out - traced[fid(early)].arrived;
+          longint second_latency = traced[fid(late)].first_out - traced[fid(late)].arrived;
+          if (first_latency < first_min) first_min = first_latency;
+          if (first_latency > first_max) first_max = first_latency;
+          if (second_latency < second_min) second_min = second_latency;
+          if (second_latency > second_max) second_max = second_latency;
+          second_sum += second_latency;
+        end
+      end
+      $display("%s then %s toward %s VC0 on 1 credit, %0d rounds: first %0d to %0d cycles, second %0d to %0d (mean %0.1f)",
+               port_name(first), port_name(second), port_name(out), rounds, first_min, first_max,
+               second_min, second_max, real'(second_sum) / real'(rounds));
+      set_credit_delay(out, 1, 1);
+    end
+  $display("%0d cycles for %0d rounds", cycle - started, rounds * 8);
+  close_step(step);
+  step_now++;
+  final_checks();
+  foreach (router_credits[p]) router_credits[p] = 8;
+endtask

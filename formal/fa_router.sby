@@ -1,22 +1,36 @@
 [tasks]
-loss
-credit
-flush
-progress
-cover
+loss router
+credit router
+flush router
+progress stages
+lasso stages
+search stages
+cover router
 
 [options]
-~cover: mode prove
+loss: mode prove
+credit: mode prove
+flush: mode prove
+progress: mode prove
 cover: mode cover
 cover: depth 16
-timeout 480
+lasso: mode bmc
+lasso: depth 9
+lasso: timeout 480
+search: mode bmc
+search: depth 20
+search: timeout 480
+router: timeout 480
+progress: timeout 120
 loss: depth 3
 credit: depth 6
 flush: depth 6
-progress: depth 17
 
 [engines]
-smtbmc yices
+router: smtbmc yices
+progress: abc pdr
+lasso: smtbmc yices
+search: abc bmc3
 
 [script]
 loss: read_slang -D FA_PROP_LOSS -I . -f rtl/fa_router.f fa_formal_top.sv --top fa_formal_top
@@ -24,14 +38,16 @@ credit: read_slang -D FA_PROP_CREDIT -I . -f rtl/fa_router.f fa_formal_top.sv --
 flush: read_slang -D FA_PROP_FLUSH -I . -f rtl/fa_router.f fa_formal_top.sv --top fa_formal_top
 cover: read_slang -D FA_COVER -I . -f rtl/fa_router.f fa_formal_top.sv --top fa_formal_top
 progress: read_slang -f rtl/fa_router.f fa_formal_alloc.sv --top fa_formal_alloc
-progress: prep -top fa_formal_alloc
-~progress: prep -top fa_formal_top
-~progress: memory_map
-~progress: opt -fast
-~progress: cutpoint w:u_router.cfg w:u_router.minj.valid w:u_router.minj.flit w:u_router.mq.room
-~progress: cutpoint w:u_router.flush_csr.wr_valid w:u_router.flush_csr.wr_parity
-~progress: cutpoint w:u_router.table_port*.req_* w:pready
-~progress: opt_clean
+search: read_slang -f rtl/fa_router.f fa_formal_alloc.sv --top fa_formal_alloc
+lasso: read_slang -D FA_PROGRESS_LASSO -f rtl/fa_router.f fa_formal_alloc.sv --top fa_formal_alloc
+stages: prep -top fa_formal_alloc
+router: prep -top fa_formal_top
+router: memory_map
+router: opt -fast
+router: cutpoint w:u_router.cfg w:u_router.minj.valid w:u_router.minj.flit w:u_router.mq.room
+router: cutpoint w:u_router.flush_csr.wr_valid w:u_router.flush_csr.wr_parity
+router: cutpoint w:u_router.table_port*.req_* w:pready
+router: opt_clean
 
 [files]
 rtl ../rtl

@@ -9,8 +9,12 @@ here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
-# Each task runs one engine process, so four tasks use four cores
+# Each task runs one engine process. At most FA_FORMAL_JOBS tasks run at once.
+jobs_max=${FA_FORMAL_JOBS:-3}
 for task in "${tasks[@]}"; do
+  while (($(jobs -rp | wc -l) >= jobs_max)); do
+    wait -n
+  done
   rm -rf "${build:?}/$task"
   (cd "$here" && sby -f -d "$build/$task" fa_router.sby "$task" > "$build/$task.log" 2>&1) &
 done
@@ -30,7 +34,7 @@ for task in "${tasks[@]}"; do
     label=FAIL
     [[ " ${FA_FORMAL_KNOWN:-} " == *" $task "* ]] && label=FAIL-KNOWN
     echo "$label formal-$task (${status:-no status}, ${elapsed:-?} s)" | tee -a "$results"
-    grep -E "failed assertion|Assert failed|ERROR|TIMEOUT|UNKNOWN" "$build/$task.log" | head -n 5 | sed 's/^/    /'
+    grep -E "failed assertion|Assert failed|returned FAIL|ERROR|TIMEOUT|UNKNOWN" "$build/$task.log" | head -n 5 | sed 's/^/    /'
   fi
 done
 exit $rc

@@ -445,7 +445,7 @@ module fa_formal_alloc
   // inputs between the two points can then be repeated for ever. No token or
   // marker may appear in between, because a channel sends one per step and a
   // repeat with tokens would block an output more often than a router can. At this size
-  // an input stage holds 87 bits and the rest of the state 430, well inside
+  // an input stage holds 113 bits and the rest of the state 430, well inside
   // the widths below.
   localparam int unsigned StageBits = 256;
   localparam int unsigned RestBits = 1024;
@@ -463,6 +463,11 @@ module fa_formal_alloc
     assign stage_state[k] = StageBits'({
       `FA_IN.valid_q,
       `FA_IN.slot_q,
+      `FA_IN.pick_q[0],
+      `FA_IN.pick_q[1],
+      `FA_IN.out_q[0],
+      `FA_IN.out_q[1],
+      `FA_IN.hold_q,
       `FA_IN.branch_q[0],
       `FA_IN.branch_q[1],
       `FA_IN.vc_q[0],

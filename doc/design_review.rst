@@ -342,13 +342,14 @@ Formal proofs
 
 ``make formal`` runs four proofs with SymbiYosys, of which three close, on the
 router built with the east, west and local ports, 2 slots per VC and a 4-word
-route table (see "Build options" in the interface specification). Each property
-is also written as concurrent assertions in the bound checkers, so every test
-checks it at full size. The harness holds the configuration at symbolic legal
-values from reset on: position, ring width (1 to 256, height 1), port enables
-and output credits (1 to 8). The outputs of the management unit are cut, so
-route table commands, management flits toward the local input and the
-responder's room are free in every cycle. The management unit itself is
+route table (see "Build options" in the interface specification). At this size
+the slot memory banks are behavioural arrays with the timing of the macro. Each
+property is also written as concurrent assertions in the bound checkers, so
+every test checks it at full size. The harness holds the configuration at
+symbolic legal values from reset on: position, ring width (1 to 256, height 1),
+port enables and output credits (1 to 8). The outputs of the management unit
+are cut, so route table commands, management flits toward the local input and
+the responder's room are free in every cycle. The management unit itself is
 therefore not covered by the proofs, and the flush parity is never written, as
 lock C requires while a port is enabled. The neighbours and the core are free
 within these rules:
@@ -366,8 +367,24 @@ within these rules:
 
 The proofs follow one symbolic slot of one symbolic input (and, for progress,
 one symbolic output), so they hold for every slot without enumerating the pool.
-Further assertions in the harness (slot, queue, age matrix and route stage
-consistency) are proved together with each property and make it inductive.
+Further assertions in the harness are proved together with each property and
+make it inductive: the slot state, the arrival-order queue, the age matrix and
+the route stage agree, a management flit has one branch and a spike never
+turns back, the header sideband of every occupied slot holds the
+top bits of its word in the slot memory, and a registered nomination names a
+slot of its own bank, carries that slot's word and names only branches that
+are still pending or that were granted to the slot in the previous cycle.
+
+With the two-stage allocation the properties follow the flit through the
+pipeline. The tracked flit is compared with its word in the slot memory (bank
+``slot % 2``, word ``slot / 2``) and with its header in the sideband. A branch
+departs in the cycle an output stage grants the slot's nomination of the cycle
+before, and the input stage's departures must be exactly the outputs that grant
+a nomination of the tracked slot. A repeated nomination of a slot whose last
+branches have just left is thus a duplicate if any output grants it. The flit
+an output sends is the word read from the slot memory at the nomination. A
+nominated branch stays pending until it is granted, so for the flush property
+it waits like any other branch.
 
 .. list-table::
    :header-rows: 1
@@ -378,10 +395,12 @@ consistency) are proved together with each property and make it inductive.
      - Method and result
    * - ``formal-loss``
      - A flit written into a slot leaves once on every output its route result
-       names, with the branch's VC, and is on the link in the next cycle. The
-       slot is freed exactly when no branch is left. A result frees a slot
-       only for an absorbed token or a counted drop, and a branch removed by a
-       port disable is counted.
+       names, with the branch's VC, and is on the link in the next cycle. It
+       leaves exactly on the outputs that grant a nomination of its slot, and
+       the flit sent, or pushed into the ejection queue or the management
+       unit, is the written one. The slot is freed exactly when no branch is
+       left. A result frees a slot only for an absorbed token or a counted
+       drop, and a branch removed by a port disable is counted.
      - k-induction, depth 3, full proof
    * - ``formal-credit``
      - Every credit counter of the east and west outputs stays within 0 and
@@ -392,40 +411,71 @@ consistency) are proved together with each property and make it inductive.
      - k-induction, depth 6, full proof
    * - ``formal-flush``
      - No token or release marker of parity p leaves on an output channel
-       while a routed spike of parity p has a branch there. Route results come
-       in arrival order, so a token sets its flag only after every flit that
-       arrived before it on its input is routed.
+       while a routed spike of parity p has a branch there, nominated or not.
+       The parity is taken from the spike's word in the slot memory. Route
+       results come in arrival order, so a token sets its flag only after
+       every flit that arrived before it on its input is routed.
      - k-induction, depth 6, full proof
    * - ``formal-progress``
-     - A branch that is eligible in every cycle (a credit of its output VC, or
-       room at the local output, and no token or marker on that output)
-       leaves within N = 16 cycles. This proof runs on the allocator of the
-       reduced build with its slot state, credits, tokens and room free, held
-       only by two input-port rules that the loss proof establishes on the
-       router (a pending branch stays until it leaves, and an input shows at
-       most one VC2 slot).
-     - Not closed. k-induction at depth 17 does not finish within the
-       480 s limit, so ``make formal`` reports a known failure.
+     - A branch that is eligible in every cycle (room for its VC at its
+       output, by the mark rule for VC2, and no token or marker on that
+       output) leaves within N = 16 cycles. This proof runs on the input
+       stages of the three inputs and the output stages of east, west and
+       local, with slot state, credits, tokens and room free and held by the
+       rules listed below.
+     - Fails. PDR (``abc pdr``) found a counterexample in 91 s in one run
+       of ``make formal`` and reached the 120 s limit in the next. After a
+       counterexample, sby stops with an error, because this Yosys release
+       cannot convert the trace. ``make formal`` reports a known failure in
+       both cases.
+
+The progress harness holds its free inputs to rules that the loss and credit
+proofs establish on the router or that the route unit and the input port
+apply by construction:
+
+* A slot holds only branches that the branch rules allow from its input and
+  pool, with their VCs, and none while its input is disabled. The local input
+  has no VC1 pool, VC0 of a dateline input is dead, and a management flit has
+  one branch, which from a torus input goes straight on or to the local
+  output.
+* A slot with pending branches keeps them until each departs, and a departed
+  branch is gone in the next cycle. Only the VC2 head shows its branch, and its
+  type does not change while it is shown.
+* A slot with branches is occupied. One flit per input and cycle is written,
+  into the slot that the bank choice takes from the occupancy of that cycle,
+  and a slot is freed when its last branch departs or, before it is routed,
+  when the route stage drops it.
+* A disabled output has no credit, the VC2 mark is a VC2 credit, and room of
+  an output VC or queue is lost only in the cycle after a send on it.
 
 ``make formal`` also runs ``formal-cover``, which must reach a spike on east
 VC0, a management flit on west, a token on a torus output, a release marker, a
-slot leaving on a torus output and the local output together, a credit return
-and an east VC0 counter at zero. All are reached within 6 cycles of reset, so
-the assumptions leave the proved traffic possible.
+slot leaving on a torus output and the local output together, a credit return,
+an east VC0 counter at zero and two departures of one input in one cycle. All
+are reached within 6 cycles of reset, so the assumptions leave the proved
+traffic possible.
 
-The bound N = 16 for the reduced build is the value the progress proof is
-meant to confirm, not a derived figure. The slot round robin gives a factor of
-4, because at most 3 other spike slots of the input compete for the same output
-and VC, and the slot pointer passes each of them once before it reaches the
-tracked slot. The number of cycles between two selections of that output and VC
-by the input depends on the output's VC and input pointers and the input's
-accept pointer together, and we have not bounded it by hand. A bounded search
-from reset on the router found a spike from west that waited 10 cycles for the
-local output while the output served the east input and the other slots of the
-west input, so N is at least 11. The allocator checker applies a bound of
-1,024 cycles at full size in every test. That figure is a simulation check and
-is not proved. A first bound of 64 failed in ``mc_alloc.eligibility``, whose
-random slot state makes some branches wait longer than 64 cycles at full size.
+The bound N = 16 for the reduced build is the value the progress proof is meant
+to confirm, not a derived figure, and with the two-stage allocator it does not
+hold in the stage harness. A bounded search from reset (the ``search`` task of
+``fa_router.sby``, with ``abc bmc3``, and the same with ``-G ProgressBound=N``
+for N of 24, 32 and 40) finds the tracked branch still waiting after N cycles
+at step N + 2, the first step where that is possible. The ``lasso`` task, which
+``make formal`` does not run either, checks that the state of the stages and of
+the rules never comes back to an earlier value while the branch waits and no
+token is sent. It fails at step 8, so there is a schedule of three cycles that
+can repeat for ever. In it a bank asks for the tracked slot only every third
+cycle. In the other two it nominates another slot of the same bank for the same
+output and then repeats that nomination, which was made before the grant was
+known and which the output ignores. In the tracked slot's cycle the output's VC
+round robin serves another input on another VC. The input is served in every
+period, so the guarantee of the specification, which is per input, still holds,
+but the slot waits for ever. The stages are not the whole router, and a bounded
+search on the router (``abc bmc3``, 600 s, run on an earlier form of the input
+stage) reached step 18 of the about 20 that such a case needs, so the case is
+not confirmed there. It is listed under known issues. The allocator checker
+(``fa_alloc_in_chk``) applies a bound of 1,024 cycles at full size in every
+test. That figure is a simulation check and is not proved.
 
 We checked that each proof can fail. For each property a one-line fault was
 applied to a copy of the RTL, and a bounded search from reset with the same
@@ -439,16 +489,21 @@ test bugs and are not part of the design.
    * - Proof
      - Deliberate test bug
    * - ``formal-loss``
-     - ``fa_input_port``: a slot is also freed in the cycle it sends a branch
-       (``slot_free[s] = (pend_d[s] == '0) || dep_hit[s];``), which loses its
-       other branches. Failed in step 7.
+     - ``fa_alloc_out``: the output stage no longer ignores a nomination of the
+       slot it granted in the previous cycle (the condition
+       ``!(last_valid && last_input[i] && nom_slot[i][b] == last_slot)``
+       replaced by ``1'b1``). The repeated nomination of a slot whose last
+       branches have just left is granted again, and the freed slot departs a
+       second time. Failed in step 6.
    * - ``formal-credit``
      - ``fa_output_port``: every VC reports a credit
        (``assign out.cred_avail[v] = 1'b1;``). Failed in step 6.
    * - ``formal-flush``
-     - ``fa_flush_unit``: a torus channel ignores waiting spikes
-       (``waiting[port*2+vc] = 1'b0;``). Failed in step 7.
-   * - ``formal-progress``
-     - ``fa_mc_alloc``: the slot pointers stay at slot 0
-       (``slot_mask[i][o][v] <= '0;``), so lower slots always win. Failed in
-       step 18 with a wait of 16 cycles.
+     - ``fa_input_port``: the flush view reads the parity of the header
+       sideband inverted (``if (head_q[s][HeadParity] != par[0])``), so the
+       flush unit counts each waiting spike under the other parity, and a
+       release marker left while a spike of its parity waited for the local
+       output. Failed in step 7.
+
+``formal-progress`` fails on the design itself, so it has no deliberate test
+bug.

@@ -115,7 +115,7 @@ by the make target named beside it.
 | Line coverage of the RTL | at least 90% | 99.6% (230 of 231 points) | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 96.2% (229 of 238 points) | `make coverage` |
 | Cover points of the test plan | every point hit | 115 of 115 hit | `make coverage` |
-| Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved. Progress not closed (see known issues) | `make formal` |
+| Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved. Progress fails (see known issues) | `make formal` |
 | Mutation table, 30 deliberate test bugs | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` before the bench wrapper change, not rerun on this tree (see known issues) | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
@@ -149,11 +149,19 @@ under known issues.
 Each line is an open item with its reason. A test listed as known stays in
 the suite, and `make ci` lists it without counting it.
 
-- `formal-progress` is not closed. Its k-induction at depth 17 on the
-  allocator of the reduced build does not finish within the 480 s limit, so
-  the bound N = 16 is unconfirmed (a bounded search from reset found a wait of
-  10 cycles, so N is at least 11). Two formulations were tried, on the whole
-  reduced router and on the allocator alone. `make ci` lists it as known.
+- `formal-progress` fails. On the input and output stages of the reduced
+  build, the `search` task of `formal/fa_router.sby` finds a branch waiting
+  longer than N = 16 cycles, and its `lasso` task finds a schedule of three
+  cycles, repeating for ever,
+  in which one slot's branch is eligible in every cycle and never leaves while
+  its input is served. Another slot nominated twice in a row by the same bank
+  and the output's VC round robin lock the slot out (see "Formal proofs" in the
+  design review). The harness holds the stages' free inputs to rules of the
+  input port and output ports, and the case has not been confirmed on the whole
+  router, where a bounded search did not reach the depth it needs. PDR either
+  finds the counterexample within the task's 120 s limit, after which sby ends
+  with an error because this Yosys release cannot convert the trace, or runs
+  into the limit. `make ci` lists it as known.
 - The proofs cut the management unit's outputs and hold the configuration at
   symbolic legal values, so the management unit is not covered by them. The
   full-size progress bound of 1,024 cycles in the allocator checker is a

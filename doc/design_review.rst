@@ -464,13 +464,14 @@ at step N + 2, the first step where that is possible. The ``lasso`` task, which
 ``make formal`` does not run either, checks that the state of the stages and of
 the rules never comes back to an earlier value while the branch waits and no
 token is sent. It fails at step 8, so there is a schedule of three cycles that
-can repeat for ever. In it a bank asks for the tracked slot only every third
-cycle. In the other two it nominates another slot of the same bank for the same
-output and then repeats that nomination, which was made before the grant was
-known and which the output ignores. In the tracked slot's cycle the output's VC
-round robin serves another input on another VC. The input is served in every
-period, so the guarantee of the specification, which is per input, still holds,
-but the slot waits for ever. The stages are not the whole router, and a bounded
+can repeat for ever. In the schedule found on the present input stage, the
+tracked slot (a spike from east to the local output) is nominated in two cycles
+of each period. In one the local output's round robin among the inputs of VC0
+serves the local input first, and in the other its round robin among the VCs
+serves a VC2 flit from west. In the third cycle the other bank of the east
+input holds the local output with a management flit that has no room there.
+The east input is served in every period, so the guarantee of the
+specification, which is per input, still holds, but the slot waits for ever. The stages are not the whole router, and a bounded
 search on the router (``abc bmc3``, 600 s, run on an earlier form of the input
 stage) reached step 18 of the about 20 that such a case needs, so the case is
 not confirmed there. It is listed under known issues. The allocator checker
@@ -502,8 +503,8 @@ test bugs and are not part of the design.
      - ``fa_input_port``: the flush view reads the parity of the header
        sideband inverted (``if (head_q[s][HeadParity] != par[0])``), so the
        flush unit counts each waiting spike under the other parity, and a
-       release marker left while a spike of its parity waited for the local
-       output. Failed in step 7.
+       token left on a torus output while a spike of its parity waited for
+       that channel. Failed in step 7.
 
 ``formal-progress`` fails on the design itself, so it has no deliberate test
 bug.

@@ -444,10 +444,10 @@ module fa_formal_alloc
   // value it had at snap while the tracked branch waits in every cycle. The
   // inputs between the two points can then be repeated for ever. No token or
   // marker may appear in between, because a channel sends one per step and a
-  // repeat with tokens would block an output more often than a router can. At this size
-  // an input stage holds 113 bits and the rest of the state 430, well inside
-  // the widths below.
-  localparam int unsigned StageBits = 256;
+  // repeat with tokens would block an output more often than a router can. At
+  // this size an input stage holds 231 bits and the rest of the state 430, well
+  // inside the widths below.
+  localparam int unsigned StageBits = 512;
   localparam int unsigned RestBits = 1024;
   localparam int unsigned StateBits = NumIn * StageBits + RestBits;
 
@@ -459,35 +459,49 @@ module fa_formal_alloc
 
   for (genvar k = 0; k < NumIn; k++) begin : g_stage_state
     localparam int unsigned P = port_of(k);
+    localparam int unsigned BankSlots = NumSlots / NumBanks;
+
+    logic [NumBanks-1:0][ NumPorts-1:0][ NumVcs-1:0][BankSlots-1:0] slot_masks;
+    logic [NumBanks-1:0][ NumPorts-1:0][ NumVcs-1:0]                vc_masks;
+    logic [NumBanks-1:0][BankSlots-1:0]                             picks;
+    logic [NumBanks-1:0][ NumPorts-1:0]                             outs;
+    logic [NumBanks-1:0][   NumVcs-1:0]                             classes;
+    logic [NumBanks-1:0][ NumPorts-1:0]                             branches;
+    logic [NumBanks-1:0][ NumTorus-1:0][VcWidth-1:0]                vcs;
+
     `define FA_IN g_input[P].g_stage.u_alloc_in
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      assign picks[b]    = `FA_IN.pick_q[b];
+      assign outs[b]     = `FA_IN.out_q[b];
+      assign classes[b]  = `FA_IN.class_q[b];
+      assign branches[b] = `FA_IN.branch_q[b];
+      assign vcs[b]      = `FA_IN.vc_q[b];
+      for (genvar o = 0; o < NumPorts; o++) begin : g_out
+        assign vc_masks[b][o] = `FA_IN.vc_mask_q[b][o];
+        for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+          assign slot_masks[b][o][v] = `FA_IN.slot_mask_q[b][o][v];
+        end
+      end
+    end
+
     assign stage_state[k] = StageBits'({
       `FA_IN.valid_q,
       `FA_IN.slot_q,
-      `FA_IN.pick_q[0],
-      `FA_IN.pick_q[1],
-      `FA_IN.out_q[0],
-      `FA_IN.out_q[1],
-      `FA_IN.hold_q,
-      `FA_IN.branch_q[0],
-      `FA_IN.branch_q[1],
-      `FA_IN.vc_q[0],
-      `FA_IN.vc_q[1],
+      picks,
+      outs,
+      classes,
+      `FA_IN.repeat_q,
+      branches,
+      vcs,
       `FA_IN.pool_q,
       `FA_IN.resp_q,
       `FA_IN.lead_q,
       `FA_IN.blocked_q,
       `FA_IN.first_q,
       `FA_IN.out_mask_q,
-      `FA_IN.slot_mask_q[0][0],
-      `FA_IN.slot_mask_q[0][1],
-      `FA_IN.slot_mask_q[0][2],
-      `FA_IN.slot_mask_q[0][3],
-      `FA_IN.slot_mask_q[0][4],
-      `FA_IN.slot_mask_q[1][0],
-      `FA_IN.slot_mask_q[1][1],
-      `FA_IN.slot_mask_q[1][2],
-      `FA_IN.slot_mask_q[1][3],
-      `FA_IN.slot_mask_q[1][4]
+      vc_masks,
+      `FA_IN.hold_q,
+      slot_masks
     });
     `undef FA_IN
   end

@@ -154,9 +154,10 @@ the suite, and `make ci` lists it without counting it.
   longer than N = 16 cycles, and its `lasso` task finds a schedule of three
   cycles, repeating for ever,
   in which one slot's branch is eligible in every cycle and never leaves while
-  its input is served. Another slot nominated twice in a row by the same bank
-  and the output's VC round robin lock the slot out (see "Formal proofs" in the
-  design review). The harness holds the stages' free inputs to rules of the
+  its input is served. The output's round robin pointers and the input
+  stage's bank choices fall into a repeating pattern that always serves
+  another request in the slot's cycles (see "Formal proofs" in the design
+  review). The harness holds the stages' free inputs to rules of the
   input port and output ports, and the case has not been confirmed on the whole
   router, where a bounded search did not reach the depth it needs. PDR either
   finds the counterexample within the task's 120 s limit, after which sby ends

@@ -664,6 +664,30 @@ module tb_router;
     end
   end
 
+  // VC2 arrivals, departures and credit returns per torus port, with their cycles
+  typedef struct {
+    flit_t  flit;
+    longint cycle;
+    bit     bubble;
+  } vc2_event_t;
+  vc2_event_t vc2_arrivals[4][$];
+  vc2_event_t vc2_departures[4][$];
+  vc2_event_t vc2_credits[4][$];
+  longint mark_request_cycles[4][$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < 4; p++) begin
+        if (in_valid[p] && in_vc[p] == 2)
+          vc2_arrivals[p].push_back('{flit: in_flit[p], cycle: cycle, bubble: 0});
+        if (out_valid[p] && out_vc[p] == 2)
+          vc2_departures[p].push_back('{flit: out_flit[p], cycle: cycle, bubble: 0});
+        if (in_credit[p][2]) vc2_credits[p].push_back('{flit: '0, cycle: cycle, bubble: in_bubble[p]});
+        if (in_mark_req[p]) mark_request_cycles[p].push_back(cycle);
+      end
+    end
+  end
+
   // Reset while the management unit holds a remote write and the west output is
   // sending, then every output stays idle and no credit comes back
   logic reset_was_high = 1;

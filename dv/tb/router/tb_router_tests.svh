@@ -1146,6 +1146,9 @@ task automatic run_test(string name);
     "vc2_paths": test_vc2_paths();
     "vc2_mark": test_vc2_mark();
     "reset_held_flits": test_reset_held_flits();
+    "vc2_same_cycle": test_vc2_same_cycle();
+    "vc2_mark_contention": test_vc2_mark_contention();
+    "vc2_response_queue_full": test_vc2_response_queue_full();
     default: fail("tb", {"unknown test ", name});
   endcase
 endtask
@@ -1274,5 +1277,509 @@ task automatic test_vc2_slot_order();
     if (i < sent.size() && west_vc2[i] != sent[i])
       fail("vc2_slot_order", $sformatf("west write %0d is 0x%016h, expected 0x%016h", i,
                                        west_vc2[i], sent[i]));
+  final_checks();
+endtask
+
+//--------------------------------------------------------------------------
+// VC2 contention
+//--------------------------------------------------------------------------
+
+function automatic void clear_vc2_events();
+  for (int p = 0; p < 4; p++) begin
+    vc2_arrivals[p].delete();
+    vc2_departures[p].delete();
+    vc2_credits[p].delete();
+    mark_request_cycles[p].delete();
+  end
+endfunction
+
+task automatic wait_vc2_departures(int port, int count, int limit);
+  for (int waited = 0; vc2_departures[port].size() < count && waited < limit; waited++)
+    @(posedge clk);
+endtask
+
+function automatic int find_flit(vc2_event_t events[$], flit_t flit);
+  foreach (events[i]) if (events[i].flit == flit) return i;
+  return -1;
+endfunction
+
+function automatic int find_flit_list(flit_t list[$], flit_t flit);
+  foreach (list[i]) if (list[i] == flit) return i;
+  return -1;
+endfunction
+
+// Every input of the list sends flits 0 to per_input-1 toward one output, flit
+// k of every input in the same cycle. Checks the common arrival cycle, then
+// that every flit leaves once on that output, in its input's order, and that
+// no input is served twice in a row while another one has an older flit waiting.
+task automatic vc2_burst(int inputs[$], int per_input, int out_port, int dest_x, int dest_y,
+                         int round);
+  flit_t sent[4][$];
+  int total = inputs.size() * per_input;
+  int left[4];
+  int served_input[$];
+  int served_index[$];
+  longint start;
+  string what = $sformatf("round %0d toward %s", round, port_name(out_port));
+  string line = "";
+
+  wait_quiet(10);
+  clear_vc2_events();
+  @(negedge clk);
+  foreach (inputs[i]) begin
+    left[inputs[i]] = per_input;
+    for (int k = 0; k < per_input; k++) begin
+      flit_t flit = make_mgmt(TypeWrite, dest_x, dest_y, RegRemoteWdata, 0,
+                              {8'hC5, 8'(round), 8'(inputs[i]), 8'(k)});
+      `ON_PEER(inputs[i], send(2, flit))
+      sent[inputs[i]].push_back(flit);
+    end
+  end
+  wait_vc2_departures(out_port, total, 300);
+  repeat (20) @(posedge clk);
+
+  // Stimulus
+  start = vc2_arrivals[inputs[0]].size() != 0 ? vc2_arrivals[inputs[0]][0].cycle : -1;
+  foreach (inputs[i]) begin
+    int p = inputs[i];
+    if (vc2_arrivals[p].size() != per_input) begin
+      fail("vc2_same_cycle", $sformatf("%s: %0d VC2 flits arrived on %s, expected %0d", what,
+                                       vc2_arrivals[p].size(), port_name(p), per_input));
+      return;
+    end
+    for (int k = 0; k < per_input; k++)
+      if (vc2_arrivals[p][k].flit != sent[p][k] || vc2_arrivals[p][k].cycle != start + k)
+        fail("vc2_same_cycle", $sformatf(
+             "%s: flit %0d on %s arrived in cycle %0d, expected cycle %0d of the burst", what, k,
+             port_name(p), vc2_arrivals[p][k].cycle, start + k));
+  end
+
+  // Outcome
+  for (int p = 0; p < 4; p++)
+    if (p != out_port && vc2_departures[p].size() != 0)
+      fail("vc2_same_cycle", $sformatf("%s: %0d VC2 flits left on %s", what,
+                                       vc2_departures[p].size(), port_name(p)));
+  if (vc2_departures[out_port].size() != total)
+    fail("vc2_same_cycle", $sformatf("%s: %0d of %0d flits left", what,
+                                     vc2_departures[out_port].size(), total));
+  foreach (vc2_departures[out_port][j]) begin
+    flit_t flit = vc2_departures[out_port][j].flit;
+    int source = -1;
+    int index = -1;
+    foreach (inputs[i]) begin
+      int k = find_flit_list(sent[inputs[i]], flit);
+      if (k >= 0) begin
+        source = inputs[i];
+        index = k;
+      end
+    end
+    if (source < 0) begin
+      fail("vc2_same_cycle", $sformatf("%s: flit 0x%016h left that no input sent", what, flit));
+      continue;
+    end
+    if (index != per_input - left[source])
+      fail("vc2_same_cycle", $sformatf("%s: flit %0d of %s left as number %0d of its input",
+                                       what, index, port_name(source), per_input - left[source]));
+    left[source]--;
+    served_input.push_back(source);
+    served_index.push_back(index);
+    line = {line, $sformatf(" %s%0d@+%0d", port_name(source), index,
+                            vc2_departures[out_port][j].cycle - start)};
+  end
+  for (int j = 1; j < served_input.size(); j++) begin
+    if (served_input[j] != served_input[j-1]) continue;
+    foreach (inputs[i]) begin
+      int other = inputs[i];
+      int next = -1;
+      if (other == served_input[j]) continue;
+      for (int n = j; n < served_input.size(); n++)
+        if (served_input[n] == other) begin
+          next = served_index[n];
+          break;
+        end
+      if (next >= 0 && next <= served_index[j])
+        fail("vc2_same_cycle", $sformatf(
+             "%s: %s served twice in a row while flit %0d of %s waited", what,
+             port_name(served_input[j]), next, port_name(other)));
+    end
+  end
+  $display("%s: arrivals in cycle %0d, departures (input, flit, cycles after arrival):%s", what,
+           start, line);
+endtask
+
+// Two and three inputs with a VC2 head for one output in the same cycle, at
+// (1,1) where no output holds a mark: north from east, west and south, south
+// from east, west and north
+task automatic test_vc2_same_cycle();
+  int round = 0;
+  int sets[4] = '{'b0011, 'b1001, 'b1010, 'b1011};
+  reset_plan();
+  configure(4, 4, 1, 1, 'hF);
+  if (mgmt_hop(1, 2) != North || mgmt_hop(1, 0) != South)
+    fail("tb", "destinations (1,2) and (1,0) do not route north and south");
+  for (int per_input = 1; per_input <= 2; per_input++)
+    for (int s = 0; s < 4; s++) begin
+      int toward_north[$];
+      int toward_south[$];
+      for (int p = 0; p < 4; p++) begin
+        if (sets[s][p]) toward_north.push_back(p);
+        if (sets[s][p]) toward_south.push_back(p == South ? North : p);
+      end
+      vc2_burst(toward_north, per_input, North, 1, 2, round++);
+      vc2_burst(toward_south, per_input, South, 1, 0, round++);
+    end
+  wait_quiet();
+  for (int p = 0; p < 4; p++)
+    foreach (vc2_credits[p][k])
+      if (vc2_credits[p][k].bubble)
+        fail("vc2_same_cycle", $sformatf("bubble bit on a VC2 credit of the %s input", port_name(p)));
+  final_checks();
+endtask
+
+// Tile (1,3), whose north output is the dateline output of its column and takes
+// the ring's mark when it is enabled, with one VC2 credit there. The south peer
+// stands for the upstream output of the ring and holds its acknowledgements.
+task automatic mark_round_setup();
+  router_credits[North] = 1;
+  configure(4, 4, 1, 3, 'hF);
+  `SET_PEER(South, mark_ack_hold, 1)
+  hold_credit(North, 2, 1);
+  repeat (10) @(posedge clk);
+  clear_vc2_events();
+endtask
+
+function automatic int mark_requests();
+  int requests;
+  `GET_PEER(South, requests, tx_mark_requests)
+  return requests;
+endfunction
+
+// Waits until a given VC2 flit has left north, and returns its cycle
+task automatic wait_north(flit_t flit, int limit, string what, output longint when);
+  int index = -1;
+  when = -1;
+  for (int waited = 0; waited < limit; waited++) begin
+    index = find_flit(vc2_departures[North], flit);
+    if (index >= 0) break;
+    @(posedge clk);
+  end
+  if (index < 0) fail("vc2_mark_contention", $sformatf("%s: did not leave north", what));
+  else when = vc2_departures[North][index].cycle;
+endtask
+
+function automatic void expect_not_left(flit_t flit, string what);
+  if (find_flit(vc2_departures[North], flit) >= 0)
+    fail("vc2_mark_contention", $sformatf("%s: left north on the mark", what));
+endfunction
+
+// Bubble bit of the first VC2 credit returned on an input since the round began
+task automatic expect_input_bubble(int port, bit bubble, string what);
+  for (int waited = 0; vc2_credits[port].size() == 0 && waited < 100; waited++) @(posedge clk);
+  if (vc2_credits[port].size() == 0)
+    fail("vc2_mark_contention", $sformatf("%s: no VC2 credit on the %s input", what,
+                                          port_name(port)));
+  else if (vc2_credits[port][0].bubble != bubble)
+    fail("vc2_mark_contention", $sformatf("%s: bubble bit %0d on the %s VC2 credit, expected %0d",
+                                          what, vc2_credits[port][0].bubble, port_name(port),
+                                          bubble));
+endtask
+
+// One round: entering flits from the given inputs (Local for a remote write of
+// this tile) and one straight flit from the south input. With straight_first
+// clear, the entering flits wait for the mark handoff before the straight flit
+// is sent. Otherwise every torus flit is sent in the same cycle.
+task automatic mark_round(int round, int entering[$], bit same_cycle);
+  flit_t straight = make_mgmt(TypeWrite, 1, 1, RegRemoteWdata, 0, {8'hD5, 8'(round), 16'h0});
+  flit_t enter_flit[$];
+  longint straight_left;
+  longint released;
+  longint left_at[$];
+  int requests_before;
+  string what = $sformatf("round %0d", round);
+  mark_round_setup();
+  requests_before = mark_requests();
+  foreach (entering[i])
+    enter_flit.push_back(make_mgmt(TypeWrite, 1, 0, RegRemoteWdata, 0,
+                                   {8'hE5, 8'(round), 8'(entering[i]), 8'h0}));
+
+  // Entering flits first, or together with the straight one
+  @(negedge clk);
+  foreach (entering[i])
+    if (entering[i] != Local) `ON_PEER(entering[i], send(2, enter_flit[i]))
+  if (same_cycle) `ON_PEER(South, send(2, straight))
+  foreach (entering[i])
+    if (entering[i] == Local) begin
+      write_expect(RegRemoteDest, 32'h0000_0001, 'hF, 0, "REMOTE_DEST (1,0)");
+      write_expect(RegRemoteAddr, RegRemoteWdata, 'hF, 0, "REMOTE_ADDR");
+      write_expect(RegRemoteWdata, enter_flit[i][31:0], 'hF, 0, "REMOTE_WDATA");
+      write_expect(RegRemoteCmd, 1, 'h1, 0, "remote write");
+      wait_remote_idle("entering remote write");
+    end
+  if (!same_cycle) begin
+    repeat (40) @(posedge clk);
+    foreach (enter_flit[i]) expect_not_left(enter_flit[i], $sformatf("%s entering flit %0d", what, i));
+    if (mark_requests() != requests_before + 1)
+      fail("vc2_mark_contention", $sformatf("%s: %0d mark requests while the entering flit waits, expected 1",
+                                            what, mark_requests() - requests_before));
+    @(negedge clk);
+    `ON_PEER(South, send(2, straight))
+  end
+
+  // The straight flit takes the mark and its input returns the bubble
+  wait_north(straight, 100, {what, " straight flit"}, straight_left);
+  begin
+    string line = "";
+    foreach (entering[i])
+      if (entering[i] != Local && vc2_arrivals[entering[i]].size() != 0)
+        line = {line, $sformatf(" %s in cycle %0d", port_name(entering[i]),
+                                vc2_arrivals[entering[i]][0].cycle)};
+    foreach (mark_request_cycles[South][k])
+      line = {line, $sformatf(", mark request in cycle %0d", mark_request_cycles[South][k])};
+    if (vc2_arrivals[South].size() != 0)
+      $display("%s: entering flits arrived%s; straight flit arrived in cycle %0d and left in cycle %0d",
+               what, line, vc2_arrivals[South][0].cycle, straight_left);
+  end
+  if (same_cycle)
+    foreach (entering[i])
+      if (entering[i] != Local &&
+          (vc2_arrivals[entering[i]].size() == 0 || vc2_arrivals[South].size() == 0 ||
+           vc2_arrivals[entering[i]][0].cycle != vc2_arrivals[South][0].cycle))
+        fail("vc2_mark_contention", $sformatf("%s: the %s and south flits did not arrive in one cycle",
+                                              what, port_name(entering[i])));
+  expect_input_bubble(South, 1, {what, " straight flit"});
+  repeat (40) @(posedge clk);
+  foreach (enter_flit[i]) expect_not_left(enter_flit[i], $sformatf("%s entering flit %0d", what, i));
+  if (vc2_departures[North].size() != 1)
+    fail("vc2_mark_contention", $sformatf("%s: %0d VC2 flits left north before a credit came back",
+                                          what, vc2_departures[North].size()));
+
+  // Credits from downstream carry no bubble, so each entering flit leaves on one
+  released = cycle;
+  hold_credit(North, 2, 0);
+  foreach (enter_flit[i]) begin
+    longint when;
+    wait_north(enter_flit[i], 200, $sformatf("%s entering flit %0d", what, i), when);
+    left_at.push_back(when);
+    if (when >= 0 && when <= released)
+      fail("vc2_mark_contention", $sformatf("%s: entering flit %0d left before the credit came back",
+                                            what, i));
+  end
+  foreach (entering[i])
+    if (entering[i] != Local) expect_input_bubble(entering[i], 0, $sformatf("%s entering flit", what));
+
+  // The stale acknowledgement leaves no mark to clear and asks for nothing
+  requests_before = mark_requests();
+  `SET_PEER(South, mark_ack_hold, 0)
+  repeat (40) @(posedge clk);
+  if (mark_requests() != requests_before)
+    fail("vc2_mark_contention", $sformatf("%s: %0d mark requests after the stale acknowledgement",
+                                          what, mark_requests() - requests_before));
+  if (vc2_departures[North].size() != 1 + entering.size())
+    fail("vc2_mark_contention", $sformatf("%s: %0d VC2 flits left north, expected %0d", what,
+                                          vc2_departures[North].size(), 1 + entering.size()));
+  begin
+    string line = "";
+    foreach (left_at[i]) line = {line, $sformatf(" %0d", left_at[i])};
+    $display("%s: credit released in cycle %0d, entering flits left in cycles%s", what, released,
+             line);
+  end
+  wait_quiet();
+  for (int p = 0; p < 4; p++) `ON_PEER(p, check_quiet())
+endtask
+
+// The handoff completes first, the entering flit leaves on the unmarked credit,
+// and a straight flit behind it waits for a credit and returns no bubble
+task automatic mark_round_handoff(int round);
+  flit_t straight = make_mgmt(TypeWrite, 1, 1, RegRemoteWdata, 0, {8'hD5, 8'(round), 16'h0});
+  flit_t enter_flit = make_mgmt(TypeWrite, 1, 0, RegRemoteWdata, 0, {8'hE5, 8'(round), 16'h0});
+  longint when;
+  int requests_before;
+  string what = $sformatf("round %0d", round);
+  mark_round_setup();
+  requests_before = mark_requests();
+  `SET_PEER(South, mark_ack_hold, 0)
+  @(negedge clk);
+  `ON_PEER(East, send(2, enter_flit))
+  wait_north(enter_flit, 100, {what, " entering flit after the handoff"}, when);
+  if (mark_requests() != requests_before + 1)
+    fail("vc2_mark_contention", $sformatf("%s: %0d mark requests, expected 1", what,
+                                          mark_requests() - requests_before));
+  @(negedge clk);
+  `ON_PEER(South, send(2, straight))
+  repeat (40) @(posedge clk);
+  expect_not_left(straight, {what, " straight flit with no credit"});
+  hold_credit(North, 2, 0);
+  wait_north(straight, 100, {what, " straight flit"}, when);
+  expect_input_bubble(South, 0, {what, " straight flit on an unmarked credit"});
+  wait_quiet();
+  for (int p = 0; p < 4; p++) `ON_PEER(p, check_quiet())
+endtask
+
+task automatic test_vc2_mark_contention();
+  int round = 0;
+  reset_plan();
+  if (dateline_out(North, 1, 3, 4, 4) != 1) fail("tb", "north of (1,3) is not a dateline output");
+  repeat (2) begin
+    mark_round(round++, '{East}, 0);
+    mark_round(round++, '{West}, 0);
+    mark_round(round++, '{Local}, 0);
+    mark_round(round++, '{East}, 1);
+    mark_round(round++, '{West}, 1);
+    mark_round(round++, '{East, West}, 1);
+    mark_round_handoff(round++);
+  end
+  final_checks();
+endtask
+
+// Reads from the east neighbour (2,1) fill the responder of (1,1): their
+// answers wait for the single east VC2 credit, which the east peer holds, and
+// then the local VC2 pool fills, the responder stops and its queue of four
+// fills. Further reads wait in the east input with their credits out. A read
+// of this tile then gets its response while the queue is full.
+task automatic test_vc2_response_queue_full();
+  logic [31:0] table_value[8];
+  logic [31:0] status;
+  logic [31:0] data;
+  reset_plan();
+  router_credits[East] = 1;
+  configure(4, 4, 1, 1, 'hF);
+  for (int w = 0; w < 8; w++) begin
+    table_value[w] = $urandom & 32'h1F1F_1F1F;
+    write_expect(RegTable + 'h30 + w, table_value[w], 'hF, 0, "table word");
+  end
+  write_expect(RegRemoteTimeout, 0, 'hF, 0, "no timeout");
+
+  for (int round = 0; round < 4; round++) begin
+    int our_port = round % 2 == 0 ? West : North;
+    int dest_x = our_port == West ? 0 : 1;
+    int dest_y = our_port == West ? 1 : 2;
+    int reads = 26;
+    int tag;
+    int addr[$];
+    flit_t expected_answers[$];
+    flit_t request;
+    flit_t response;
+    flit_t extra;
+    logic [31:0] response_data = {8'hA5, 8'(round), 16'h1234};
+    longint arrived;
+    longint credited = -1;
+    longint quiet_since;
+    int east_credits;
+    string what = $sformatf("round %0d", round);
+    int waited;
+
+    wait_quiet(10);
+    clear_vc2_events();
+    if (mgmt_hop(dest_x, dest_y) != our_port) fail("tb", "destination routes elsewhere");
+
+    // Our read leaves and its response is held back by the peer
+    write_expect(RegRemoteDest, 32'(dest_y << 8 | dest_x), 'hF, 0, "REMOTE_DEST");
+    write_expect(RegRemoteAddr, RegId, 'hF, 0, "REMOTE_ADDR");
+    write_expect(RegRemoteCmd, 2, 'h1, 0, "remote read");
+    wait_vc2_departures(our_port, 1, 200);
+    if (vc2_departures[our_port].size() != 1) begin
+      fail("vc2_response_queue_full", $sformatf("%s: our read did not leave %s", what,
+                                                port_name(our_port)));
+      return;
+    end
+    request = vc2_departures[our_port][0].flit;
+    tag = int'(request[1:0]);
+    if (request != make_read(dest_x, dest_y, RegId, 1, 1, tag))
+      fail("vc2_response_queue_full", $sformatf("%s: read request is 0x%016h", what, request));
+
+    // Reads from (2,1), answered over the held east credit
+    hold_credit(East, 2, 1);
+    @(negedge clk);
+    for (int n = 0; n < reads; n++) begin
+      int word = n % 9;
+      int a = word == 8 ? RegId : RegTable + 'h30 + word;
+      logic [31:0] value = word == 8 ? IdValue : table_value[word];
+      addr.push_back(a);
+      `ON_PEER(East, send(2, make_read(1, 1, a, 2, 1, n % 4)))
+      expected_answers.push_back(make_mgmt(TypeResponse + n % 4, 2, 1, a, 0, value));
+    end
+
+    // The queue is full once east requests keep their credits with nothing else in the way
+    quiet_since = cycle;
+    east_credits = 0;
+    waited = 0;
+    while (cycle - quiet_since < 200 && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+      if (vc2_credits[East].size() != east_credits) begin
+        east_credits = vc2_credits[East].size();
+        quiet_since = cycle;
+      end
+    end
+    begin
+      int sent_east;
+      int held;
+      `GET_PEER(East, held, tx_count[2])
+      sent_east = vc2_arrivals[East].size();
+      if (sent_east - vc2_credits[East].size() == 0 || waited >= 5000)
+        fail("vc2_response_queue_full", $sformatf(
+             "%s: no east request waits in its input (%0d sent, %0d credits back)", what,
+             sent_east, vc2_credits[East].size()));
+      $display("%s: %0d reads from east taken, the last in cycle %0d, %0d wait in the east input, %0d answers left east",
+               what, vc2_credits[East].size(),
+               vc2_credits[East].size() != 0 ? vc2_credits[East][$].cycle : -1,
+               sent_east - vc2_credits[East].size(), vc2_departures[East].size());
+    end
+
+    // The response, in odd rounds with a read from south in the same cycle
+    response = make_mgmt(TypeResponse + tag, 1, 1, RegId, 0, response_data);
+    extra = make_read(1, 1, RegId, 1, 0, 3);
+    @(negedge clk);
+    `ON_PEER(our_port, send(2, response))
+    if (round % 2 == 1) `ON_PEER(South, send(2, extra))
+    for (waited = 0; vc2_arrivals[our_port].size() == 0 && waited < 100; waited++) @(posedge clk);
+    if (vc2_arrivals[our_port].size() == 0) begin
+      fail("vc2_response_queue_full", $sformatf("%s: response not sent", what));
+      return;
+    end
+    arrived = vc2_arrivals[our_port][0].cycle;
+    repeat (10) @(posedge clk);
+    if (vc2_credits[our_port].size() != 0) credited = vc2_credits[our_port][0].cycle;
+    $display("%s: response arrived on %s in cycle %0d, its slot credit returned in cycle %0d",
+             what, port_name(our_port), arrived, credited);
+    if (credited < 0 || credited > arrived + 3)
+      fail("vc2_response_queue_full", $sformatf(
+           "%s: response slot credit in cycle %0d, expected by cycle %0d", what, credited,
+           arrived + 3));
+    if (round % 2 == 1) begin
+      if (vc2_arrivals[South].size() != 1 || vc2_arrivals[South][0].cycle != arrived)
+        fail("vc2_response_queue_full", $sformatf("%s: south read not in the response's cycle", what));
+      if (vc2_credits[South].size() != 0)
+        fail("vc2_response_queue_full", $sformatf("%s: south read taken while the queue is full",
+                                                  what));
+    end
+    if (vc2_credits[East].size() != east_credits)
+      fail("vc2_response_queue_full", $sformatf("%s: the queue took a request on the response's way",
+                                                what));
+    apb.read_word(RegRemoteStatus, status);
+    apb.read_word(RegRemoteRdata, data);
+    if (status[7:0] != 8'h02 || data != response_data)
+      fail("vc2_response_queue_full", $sformatf(
+           "%s: REMOTE_STATUS 0x%02h, REMOTE_RDATA 0x%08h after the response, expected 0x02 and 0x%08h",
+           what, status[7:0], data, response_data));
+
+    // Everything drains in order once east credits return
+    hold_credit(East, 2, 0);
+    wait_vc2_departures(East, reads, 3000);
+    if (vc2_departures[East].size() != reads)
+      fail("vc2_response_queue_full", $sformatf("%s: %0d of %0d answers left east", what,
+                                                vc2_departures[East].size(), reads));
+    foreach (vc2_departures[East][n])
+      if (n < reads && vc2_departures[East][n].flit != expected_answers[n])
+        fail("vc2_response_queue_full", $sformatf("%s: answer %0d is 0x%016h, expected 0x%016h",
+                                                  what, n, vc2_departures[East][n].flit,
+                                                  expected_answers[n]));
+    if (round % 2 == 1) begin
+      wait_vc2_departures(South, 1, 500);
+      if (vc2_departures[South].size() != 1 ||
+          vc2_departures[South][0].flit != make_mgmt(TypeResponse + 3, 1, 0, RegId, 0, IdValue))
+        fail("vc2_response_queue_full", $sformatf("%s: no answer to the south read", what));
+    end
+  end
   final_checks();
 endtask

@@ -1296,6 +1296,8 @@ module tb_torus;
       "misprogrammed_trees": env.test_misprogrammed_trees();
       "reset_in_flight": flight.run("reset_in_flight", 4, 4, 3, 0);
       "reset_in_flight_ring2": flight.run_ring2();
+      "reset_in_flight_vc2": flight.run("reset_in_flight_vc2", 4, 4, 3, 0, 1);
+      "reset_in_flight_vc2_ring2": flight.run_ring2(1);
       default: fail("tb_torus", $sformatf("unknown test %s", test_name));
     endcase
 

@@ -65,6 +65,8 @@
     int removed_branches = 0;
     int withdrawn = 0;
 
+`include "tb_torus_remote.svh"
+
     function longint copy_key(int unsigned id, int tile, int port, int vc);
       return {32'(id), 16'(tile), 8'(port), 8'(vc)};
     endfunction
@@ -173,6 +175,7 @@
             if (t == victim && cycle == victim_reset_edge) sent_at_reset_edge++;
             if (out_vc[t][p] < 2 && ftype(out_flit[t][p]) == TypeSpike)
               depart(t, p, int'(out_vc[t][p]), out_flit[t][p]);
+            else if (vc2_on && out_vc[t][p] == 2) vc2_depart(t, p, out_flit[t][p]);
           end
           if (in_credit[t][p] != 0) begin
             last_activity = cycle;
@@ -196,6 +199,7 @@
             last_activity = cycle;
             if (link_vc[t][p] < 2 && ftype(link_flit[t][p]) == TypeSpike)
               arrive(t, p, int'(link_vc[t][p]), link_flit[t][p]);
+            else if (vc2_on && link_vc[t][p] == 2) vc2_arrive(t, p, link_flit[t][p]);
           end
           for (int v = 0; v < 2; v++) begin
             if (link_outstanding[t][p][v] > max_outstanding[t][p][v])
@@ -203,6 +207,8 @@
             if (link_outstanding[t][p][v] > window_outstanding[t][p][v])
               window_outstanding[t][p][v] = link_outstanding[t][p][v];
           end
+          if (vc2_on && link_outstanding[t][p][2] > vc2_max[t][p])
+            vc2_max[t][p] = link_outstanding[t][p][2];
         end
       end
     endfunction
@@ -378,6 +384,7 @@
       held_copies += held.size();
       predict_down = victim;
       fa_ref_set_down(env.tile_x(victim), env.tile_y(victim), 1);
+      if (vc2_on) vc2_victim_down();
       foreach (list[i])
         if (list[i].tile != victim || list[i].branches < 0) move(list[i], 1);
         else held_deliveries += $countones(list[i].branches & (1 << Local));
@@ -407,6 +414,7 @@
         fa_ref_set_port_enable(env.tile_x(t), env.tile_y(t), rejoin_mask[t]);
       end
       foreach (list[i]) move(list[i], 1);
+      if (vc2_on) vc2_rings_disabled();
 
       // Held copies of a disabled input go, and waiting branches toward a disabled port
       foreach (copies[key]) keys.push_back(key);
@@ -452,6 +460,7 @@
                  p == Local ? 0 : link_outstanding[t][p][vc], link_credits[t][p]));
         end
       end
+      if (vc2_on) vc2_check_waiting(what);
     endtask
 
     // Every victim link in both directions has a spike or its credit in its
@@ -491,6 +500,9 @@
         $display("  %s: %0d spikes, %0d credits on the wire; back: %0d spikes, %0d credits",
                  env.link_name(victim, p), wires[victim][p].size(), credits_on_wire[victim][p],
                  wires[other][opposite(p)].size(), credits_on_wire[other][opposite(p)]);
+        if (vc2_on)
+          $display("  %s: %0d management flits on the wire; back: %0d", env.link_name(victim, p),
+                   wires2[victim][p].size(), wires2[other][opposite(p)].size());
       end
     endfunction
 
@@ -530,8 +542,9 @@
     endtask
 
     // Reset of the victim by its own reset pin, with the clock kept running
-    task hold_reset(int cycles);
-      @(negedge clk);
+    // With now set, the caller is at a falling edge and the reset starts there
+    task hold_reset(int cycles, bit now = 0);
+      if (!now) @(negedge clk);
       gate_clocks = 0;
       tile_active[victim] = 0;
       victim_in_reset = 1;
@@ -640,10 +653,16 @@
       $display("%s: %0d of %0d link VCs used all their credits at once", what, full, checked);
     endfunction
 
-    task run(string name, int run_width, int run_height, int victim_x, int victim_y);
+    // A kind of management flit named in waive (bit 0 requests for the victim,
+    // 1 requests through it, 2 responses for it, 3 responses through it) is
+    // not waited for at the reset
+    task run(string name, int run_width, int run_height, int victim_x, int victim_y,
+             bit with_vc2 = 0, int waive = 0);
       int step_reset = 2;
       longint start;
       int rings[$];
+      int kinds[4];
+      int held_there = 0;
       env.prepare_run(run_width, run_height);
       watchdog_cycles = cycle + 400000;
       victim = env.tile_of(victim_x, victim_y);
@@ -663,6 +682,9 @@
       discarded_copies = 0;
       removed_branches = 0;
       withdrawn = 0;
+      vc2_on = with_vc2;
+      vc2_reset_state();
+      foreach (waived_kind[k]) waived_kind[k] = waive[k];
       foreach (tiles[i]) begin
         int t = tiles[i];
         flight_restart[t] = -1;
@@ -691,12 +713,29 @@
         link_credit_delay[other][opposite(p)] = pick(8, 14);
       end
 
+      // With management traffic the victim's wires are longer again, so that
+      // management flits spend long on them. The links into it have two
+      // credits, so that a request and a response for it fit on one wire, and
+      // its outputs have one, so that flits through it wait inside it.
+      if (vc2_on)
+        for (int p = 0; p < NumTorus; p++) begin
+          int other = neighbour_of[victim][p];
+          link_flit_delay[victim][p] = pick(40, 60);
+          link_credit_delay[victim][p] = pick(40, 60);
+          link_flit_delay[other][opposite(p)] = pick(40, 60);
+          link_credit_delay[other][opposite(p)] = pick(40, 60);
+          link_credits[victim][p] = 1;
+          link_credits[other][opposite(p)] = 2;
+        end
+
       // Random legal trees, and ring trees that load every link on both VCs
       for (int tree = 0; tree < 16; tree++) env.legal_tree(tree, tiles[pick(0, tiles.size() - 1)]);
       ring_trees(32);
       env.random_spikes(0, step_reset, 3, 0);
       env.random_spikes(step_reset, 1, 8, 0);
-      ring_spikes(step_reset, 10);
+      // With management traffic the reset waits for more coincidences, so
+      // step 2 carries more ring spikes and lasts longer
+      ring_spikes(step_reset, vc2_on ? 20 : 10);
       for (int step = step_reset + 1; step < step_reset + 4; step++) begin
         env.random_spikes(step, 1, 3, 0);
         ring_spikes(step, 6);
@@ -708,31 +747,59 @@
       end
       env.bring_up();
       flight_on = 1;
+      if (vc2_on) begin
+        vc2_plan();
+        vc2_init_words(-1);
+        vc2_start(1);
+      end
       env.run_steps_all(0, step_reset + 1);
 
       // Step 2 fills the links. The victim goes down once its core is in step 2
-      // and every one of its links is busy both ways.
+      // and every one of its links is busy both ways. With management traffic,
+      // it must also hold a management flit, and requests and responses for it
+      // and through it must be on its wires or inside it.
       start = cycle;
       seen_loops = 0;
       seen_wires = 0;
       seen_both = 0;
+      seen_vc2 = 0;
+      foreach (seen_kind[k]) seen_kind[k] = 0;
+      foreach (seen_mask[m]) seen_mask[m] = 0;
       while (cycle - start < 30000) begin
+        bit spikes_ready;
+        bit vc2_ready;
         @(negedge clk);
-        if (tokens_taken[victim] >= step_reset && in_flight_everywhere()) break;
+        if (tokens_taken[victim] < step_reset) continue;
+        spikes_ready = in_flight_everywhere();
+        vc2_ready = !vc2_on || vc2_at_victim(kinds, held_there);
+        if (spikes_ready && vc2_ready) break;
       end
-      if (tokens_taken[victim] < step_reset || !in_flight_everywhere()) begin
+      if (tokens_taken[victim] < step_reset || !in_flight_everywhere() ||
+          (vc2_on && !vc2_at_victim(kinds, held_there))) begin
         env.dump_state();
+        if (vc2_on) begin
+          $display("%s: management kinds at the victim seen in %0d, %0d, %0d, %0d cycles, one inside it in %0d",
+                   name, seen_kind[0], seen_kind[1], seen_kind[2], seen_kind[3], seen_kind[4]);
+          foreach (seen_mask[m])
+            if (seen_mask[m] != 0) $display("  kinds 0x%02h in %0d cycles", m, seen_mask[m]);
+        end
         fail(name, $sformatf(
-             "no cycle of step 2 had traffic in flight on every link of the victim (all loops busy in %0d cycles, all wires in %0d, both VCs and credits in %0d)",
-             seen_loops, seen_wires, seen_both));
+             "no cycle of step 2 had traffic in flight on every link of the victim (all loops busy in %0d cycles, all wires in %0d, both VCs and credits in %0d, management flits in %0d)",
+             seen_loops, seen_wires, seen_both, seen_vc2));
         return;
       end
-      $display("%s: %s reset in cycle %0d, with on its wires:", name, where(victim), cycle);
+      $display("%s: %s reset in cycle %0d, %0d cycles after the search began, with on its wires:",
+               name, where(victim), cycle, cycle - start);
       show_wires();
+      if (vc2_on)
+        $display("%s: management flits at the victim: %0d inside it, requests for it %0d, through it %0d, responses for it %0d, through it %0d",
+                 name, held_there, kinds[0], kinds[1], kinds[2], kinds[3]);
 
       // Reset while everything moves. What the victim drives in this cycle still
       // leaves, so the copies it holds are counted from the next negative edge.
-      hold_reset(1);
+      // Software starts no remote access from now on.
+      if (vc2_on) driver_stop = 1;
+      hold_reset(1, vc2_on);
       victim_down();
       flight_restart[victim] = step_reset + 1;
       repeat (3) @(negedge clk);
@@ -769,6 +836,16 @@
                name, held_copies, held_deliveries, lost_in_reset, dead_arrivals,
                first_cycle_arrivals, credits_ignored);
 
+      // Rejoin, step 1 for management: every remote access ends, by its
+      // response or by its timeout
+      if (vc2_on) begin
+        vc2_stop(name, RemoteTimeout + 3000);
+        settle("the remote accesses ended", 60, 20000);
+        vc2_summary(name, 1);
+        $display("%s: management flits lost in the victim %0d, arriving in its reset %0d, dropped at its disabled ports %0d, still held %0d",
+                 name, vc2_lost_in_victim, vc2_lost_in_reset, vc2_dead, vc2_held_count());
+      end
+
       // Rejoin, step 2: the rows and columns of the victim disable their ring ports
       @(negedge clk);
       rings_disabled();
@@ -783,6 +860,9 @@
       settle("the ring ports were disabled", 60, 20000);
       if (copies.num() != 0)
         fail(name, $sformatf("%0d copies still in the fabric after step 2", copies.num()));
+      if (vc2_on && vc2_held_count() != 0)
+        fail(name, $sformatf("%0d management flits still in the fabric after step 2",
+                             vc2_held_count()));
       if (releases_seen[victim] > step_reset)
         fail(where(victim), "released step 2 after its reset");
       for (int s = 0; s <= step_reset; s++)
@@ -791,6 +871,12 @@
                                         fa_ref_pending(victim_x, victim_y, s), s));
       $display("%s: %0d deliveries lost by the reset and the rejoin", name, withdrawn);
       check_counters("after the rings were disabled");
+      if (vc2_on) begin
+        $display("%s: management flits removed from waiting %0d, discarded from disabled inputs %0d, undeliverable %0d, stray responses %0d",
+                 name, vc2_removed, vc2_discarded, vc2_undeliverable, vc2_stray);
+        vc2_check_words("after the drain", 0);
+        vc2_check_tags("after the drain");
+      end
 
       // Steps 3 and 4: reset and program the victim, parity of step 3, enable
       hold_reset(4);
@@ -837,6 +923,13 @@
         foreach (tree_users[victim][j])
           if (tree_users[victim][j] >= 32) env.add_spikes(victim, step, tree_users[victim][j], 6);
 
+      // Remote accesses from every tile again, the victim's words known anew
+      if (vc2_on) begin
+        vc2_init_words(victim);
+        foreach (tiles[i]) for (int p = 0; p < NumTorus; p++) vc2_max[tiles[i]][p] = 0;
+        vc2_start(2);
+      end
+
       // Step 5: steps 3 and 4 under back-pressure, an idle spell, then step 5
       foreach (tiles[i]) knob_ready[tiles[i]] = 30;
       clear_maxima(1);
@@ -845,6 +938,7 @@
       env.wait_cores();
       check_full_credits("steps 3 and 4", 0);
       foreach (tiles[i]) knob_ready[tiles[i]] = 100;
+      if (vc2_on) vc2_stop("steps 3 and 4", RemoteTimeout + 3000);
       settle("steps 3 and 4", 200, 5000);
       foreach (tiles[i])
         for (int p = 0; p < NumTorus; p++)
@@ -852,19 +946,37 @@
             fail(env.link_name(tiles[i], p), "credits still out after the idle spell");
       foreach (tiles[i]) knob_ready[tiles[i]] = 30;
       clear_maxima(0);
+      if (vc2_on) vc2_start(2);
       env.run_steps_all(step_reset + 3, 1);
       hold_colour(1, 600);
       env.wait_cores();
       check_full_credits("step 5", 0);
       check_full_credits("steps 3 to 5", 1);
       foreach (tiles[i]) knob_ready[tiles[i]] = 100;
+      if (vc2_on) vc2_stop("step 5", RemoteTimeout + 3000);
       env.finish_run(step_reset + 4);
+      if (vc2_on) begin
+        if (vc2_held_count() != 0)
+          fail(name, $sformatf("%0d management flits still in the fabric at the end",
+                               vc2_held_count()));
+        vc2_summary({name, " after the rejoin"}, 2);
+        vc2_report_credits({name, " after the rejoin"});
+        vc2_check_words("at the end", 1);
+        vc2_check_tags("at the end");
+      end
       flight_on = 0;
+      vc2_on = 0;
     endtask
 
-    task run_ring2();
-      run("reset_in_flight_ring2 2x1", 2, 1, 1, 0);
-      run("reset_in_flight_ring2 2x2", 2, 2, 0, 1);
+    task run_ring2(bit with_vc2 = 0);
+      string name = with_vc2 ? "reset_in_flight_vc2_ring2" : "reset_in_flight_ring2";
+      int only = -1;
+      void'($value$plusargs("run=%d", only));
+      if (only < 0 || only == 0) run({name, " 2x1"}, 2, 1, 1, 0, with_vc2);
+      // In the 2x2 torus the four kinds of management flit were never at the
+      // victim together in the search, so its reset does not wait for a
+      // response for the victim. The 2x1 run has those at its reset.
+      if (only < 0 || only == 1) run({name, " 2x2"}, 2, 2, 0, 1, with_vc2, 'b0100);
     endtask
 
   endclass

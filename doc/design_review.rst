@@ -103,7 +103,8 @@ are ``bench.test`` as listed in ``dv/tests.list``.
        its own mark on the acknowledgement.
      - ``mgmt.bubble_idle_ring`` (rings of 2, 3, 4, 7 and 8),
        ``mgmt.vc2_one_credit``, ``make model`` (its variant without handoff
-       must stop)
+       must stop), ``router.vc2_mark_contention`` (an entering flit waits for
+       the handoff while a straight flit takes the mark on the same output)
    * - S2
      - The plan's local hold (hold a core flit of parity p while the local
        flag of p is set) does not stop a core from starting step t+2 while a
@@ -134,7 +135,8 @@ are ``bench.test`` as listed in ``dv/tests.list``.
      - A round-robin pointer per output and VC, and round robin between the
        requesting VCs.
      - ``mc_alloc.starvation_case``, ``make formal`` (``formal-progress``,
-       not closed)
+       not closed), ``router.vc2_same_cycle`` (VC2 heads of two and three
+       inputs for one output in one cycle)
    * - S6
      - With the plan's emission rule a channel may send the token of step t+1
        before its router has retired step t. A router stuck on one output can
@@ -204,7 +206,9 @@ are ``bench.test`` as listed in ``dv/tests.list``.
        every tile. No hardware change.
      - ``mgmt.multi_master_8credit``, ``mgmt.multi_master_1credit`` and
        ``mgmt.write_read_order``, which keep the rule. The deadlock of a
-       broken rule is not run.
+       broken rule is not run. ``router.vc2_response_queue_full`` shows that
+       a response is taken at the local output while the responder queue is
+       full and requests wait in their input.
    * - S12
      - A router is reset while spikes and credits are on all four of its links
        in both directions. The specification said what the router loses, but
@@ -220,10 +224,21 @@ are ``bench.test`` as listed in ``dv/tests.list``.
        the dead VC0 of a dateline link) must have all their credits out at
        once at least once in steps t+1 to t+3, so a credit lost in the reset
        or the rejoin fails the test, and a gained one fails the credit check
-       of every send. VC2 carries no traffic in these tests. To fill every VC,
-       the ejection of half the tiles, as on a checkerboard, is held for 600
-       cycles at the start of step t+1, which runs with step t+2, and that of
-       the other half at the start of step t+3.
+       of every send. To fill every VC, the ejection of half the tiles, as on
+       a checkerboard, is held for 600 cycles at the start of step t+1, which
+       runs with step t+2, and that of the other half at the start of step
+       t+3. These two tests carry no VC2 traffic. ``torus.reset_in_flight_vc2``
+       (4x4) and ``torus.reset_in_flight_vc2_ring2`` (2x1 and 2x2) run the
+       same steps with remote reads and writes from every tile, and reset the
+       router in a cycle in which requests and responses for it and through
+       it are on its wires or inside it (in the 2x2 torus without a response
+       for it, which the 2x1 run has). The testbench follows every
+       management flit from router to router, so a flit may be missing only
+       if the reset router held it, it reached that router in or after the
+       reset, or the disables of the rejoin removed it. Error counters, read
+       timeouts, held tags and the table words left by the writes must be as
+       predicted, and after the rejoin every remote access must complete. VC2
+       credits are not checked for all being out at once.
 
 Formal proofs
 -------------

@@ -1,4 +1,4 @@
-// Remote accesses around the reset router, and every management flit they make (inside reset_flight_env)
+// Remote accesses around the reset router, and the management flits they make
 
     localparam int WordBase = RegTable + 'h20;
     localparam int RemoteTimeout = 4000;

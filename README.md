@@ -161,9 +161,16 @@ the suite, and `make ci` lists it without counting it.
   its data at the end of a run. The line and branch figures come from the
   single-router and unit benches, and the cover points from the single-router
   bench.
-- Each VC2 cover point is hit by a single directed flit without contention,
-  and the bubble returned to the dateline output in `router.vc2_mark` comes
-  from the peer model, not from a downstream router.
+- The VC2 cover points were each hit by a single directed flit without
+  contention. `router.vc2_same_cycle` (VC2 heads of two and three inputs for
+  one output in one cycle), `router.vc2_mark_contention` (an entering head
+  waits for the mark handoff while a straight head takes the mark on the same
+  output) and `router.vc2_response_queue_full` (a response reaches the local
+  output while the responder queue is full) now make three contention
+  situations on purpose and check them against the specification, but the
+  cover modules have no points for them yet, and `make coverage` has not been
+  run with these tests. The bubble returned to the dateline output in
+  `router.vc2_mark` comes from the peer model, not from a downstream router.
 - The allocation cycle does not fit 2.5 ns when the units keep their
   boundaries, so no unit layout meets its budget. With the unit hierarchy
   kept, the synthesized router has a worst setup slack of -465 ps at the slow
@@ -206,11 +213,39 @@ the suite, and `make ci` lists it without counting it.
 - Remote writes are posted. Software must keep the outstanding-request rule of
   "Remote access" in the specification. Breaking it can stop VC2, and no test
   runs that case.
-- The reset-in-flight tests check that every link VC has all its credits out
-  at once at least once over the three steps after the rejoin, because a
-  single step does not fill every VC. A credit lost after its VC has filled
-  once in those steps is not caught by that check. The torus bench carries no
-  VC2 traffic in these tests.
+- The reset-in-flight tests check that VC0 and VC1 of every link have all
+  their credits out at once at least once over the three steps after the
+  rejoin, because a single step does not fill every VC. A credit lost after
+  its VC has filled once in those steps is not caught by that check. VC2 is
+  not checked that way. In `torus.reset_in_flight_vc2` and
+  `torus.reset_in_flight_vc2_ring2` a lost VC2 credit shows only where it
+  stops remote accesses, so one lost on a link with two credits can pass. The
+  log gives the number of links that had all their VC2 credits out at once.
+- The VC2 variants of the reset-in-flight tests give the victim's links
+  longer wires and other credits than the spike-only tests, and run the
+  remote accesses before the reset in waves, so that requests and responses
+  for the victim and through it are on its wires together. In the 2x2 run of
+  `torus.reset_in_flight_vc2_ring2` the four kinds were never there together
+  within the 30,000-cycle search, so that run resets without a response for
+  the victim on its wires (the 2x1 run has one). The testbench predicts a
+  stray response only for a late response that arrives after the drain of
+  the rejoin, and fails the test if a response arrives within 200 cycles of
+  its read's timeout, where the outcome cannot be told. With seed 1 no stray
+  response and no undeliverable management flit occurred, so those
+  predictions have not been exercised.
+- The full-credit check after the rejoin depends on the seed. With the seed
+  of the test list (1) every reset-in-flight test passes. Run by hand with
+  other seeds, `torus.reset_in_flight` passes with seed 2 and fails with seed
+  3, `torus.reset_in_flight_vc2` fails with seeds 2 and 3, and
+  `torus.reset_in_flight_vc2_ring2` passes with both. Every failure is a VC1
+  link that reached 1 of its 2 credits in steps t+1 to t+3 (seed 3:
+  `link(1,0).west` in both tests, seed 2: `link(1,1).east` and both y links
+  of (3,2)), and all but `link(1,1).east` carry only spikes that have crossed
+  the victim after the dateline. A likely cause is that the checkerboard hold
+  also stops the tile between the victim and such a link, so that only one
+  spike reaches it while its far end is held, but this has not been
+  confirmed, and a VC1 credit lost in the rejoin has not been ruled out. The
+  seed-3 runs of both tests are in the test list as known failures.
 - The new checks of `mgmt.multi_master_*` and `mgmt.write_read_order` have not
   been run against a planted fault.
 - `make ci` takes longer than the half-hour aim. One run of `.ci/run` on a

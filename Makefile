@@ -83,10 +83,11 @@ elab:
 define BENCH_RULE
 $(BUILD)/$(1)/tb: $$(TB_$(1)) $$(COMMON_TB) $$(MODELS) $$(REF_SV) $$(REF_C) $$(shell sed -n 's/^\(rtl\/.*\)/\1/p' $(RTL_F) $(CHK_F)) $$(wildcard dv/tb/$(2)/*.sv) $$(wildcard dv/tb/$(2)/*.svh)
 	@mkdir -p $(BUILD)/$(1)
-	@$(VERILATOR) $(VFLAGS) $(VEXTRA) $(if $(filter $(1),$(COV_BENCHES)),$(COV_FLAGS)) -Idv/tb/$(2) -Idv/tb/common -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
+	@start=$$$$SECONDS; $(VERILATOR) $(VFLAGS) $(VEXTRA) $(if $(filter $(1),$(COV_BENCHES)),$(COV_FLAGS)) -Idv/tb/$(2) -Idv/tb/common -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
 	  $$(filter-out $$(TB_$(1)),$$(wildcard dv/tb/$(2)/*.sv)) $$(TB_$(1)) $(abspath $(REF_C)) \
 	  $$(EXTRA_$(1)) --top-module tb_$(1) --Mdir $(BUILD)/$(1)/obj -o ../tb > $(BUILD)/$(1)/build.log 2>&1 \
-	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }
+	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }; \
+	  echo "$$$$((SECONDS - start)) s" > $(BUILD)/$(1)/build.time
 endef
 
 $(eval $(call BENCH_RULE,router,router))

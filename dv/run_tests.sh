@@ -6,6 +6,7 @@ build=$2
 results=$3
 timeout_s=${FA_TEST_TIMEOUT:-900}
 mkdir -p "$build/logs"
+rm -f "$build/logs/times.txt"
 
 declare -A built
 while read -r bench test seed flag; do
@@ -17,15 +18,18 @@ while read -r bench test seed flag; do
     # memory) is built again alone from an empty folder, because a broken
     # hierarchical build does not recover in place
     [[ "$bench" != ref && ! -e "$target" ]] && rm -rf "$build/$bench/obj"
+    started=$SECONDS
     if make --no-print-directory "$target" > "$build/logs/build_$bench.log" 2>&1; then
       built[$bench]=ok
     else
       built[$bench]=fail
       tail -40 "$build/logs/build_$bench.log"
     fi
+    echo "build $bench $((SECONDS - started)) s" >> "$build/logs/times.txt"
   fi
   log="$build/logs/$name.log"
   status=FAIL
+  started=$SECONDS
   if [[ "${built[$bench]}" == ok ]]; then
     if [[ "$bench" == ref ]]; then
       timeout "$timeout_s" "$build/ref/selftest" > "$log" 2>&1 && grep -q "^SELFTEST PASSED" "$log" && status=PASS
@@ -45,7 +49,8 @@ while read -r bench test seed flag; do
     echo "build of $bench failed" > "$log"
   fi
   if [[ "$status" == FAIL && "${flag:-}" == known ]]; then status="FAIL-KNOWN"; fi
-  echo "$status $name" | tee -a "$results"
+  echo "test $name $((SECONDS - started)) s" >> "$build/logs/times.txt"
+  echo "$status $name ($((SECONDS - started)) s)" | tee -a "$results"
   if [[ "$status" != PASS ]]; then grep -m 5 -E "TEST FAILED|Error|error|Assertion|failed" "$log" | sed 's/^/    /'; fi
 done < "$list"
 exit 0

@@ -55,7 +55,7 @@ build_bench() {
 
 # One row: find its old text, apply it to a copy, build and run its tests
 run_row() {
-  local id=$1 unit file line old new test found outcome="" result detail=""
+  local id=$1 unit file line old new test found outcome="" result detail="" started built
   local dir=$build/mutants/$id
   IFS=$'\t' read -r _ unit file line _ _ old new test _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   [[ -n "$tests" ]] && test=$tests
@@ -88,10 +88,15 @@ run_row() {
         grep -q "Successfully proved designs equivalent" "$dir/$one.log" && result=equivalent || result=unproved
       elif [[ "$(cat "$build/mutants/base/$one" 2> /dev/null)" != passed ]]; then
         result=no-baseline
-      elif build_bench "$dir/mutant" "$bench"; then
-        result=$(run_test "$dir/mutant" "$one" "$dir/$one.log")
       else
-        result=no-build
+        started=$SECONDS
+        if build_bench "$dir/mutant" "$bench"; then
+          built=$SECONDS
+          result=$(run_test "$dir/mutant" "$one" "$dir/$one.log")
+          one+=" (build $((built - started)) s, run $((SECONDS - built)) s)"
+        else
+          result=no-build
+        fi
       fi
       detail+="$one $result; "
       outcome=$result
@@ -130,6 +135,7 @@ xargs -P "$parallel" -I{} bash -c 'run_test "$0" {} "$0/../{}.log" > "$0/../{}"'
 for test in $(cat "$base/tests"); do
   [[ "$(cat "$base/$test")" == passed ]] || echo "$test does not pass on the real tree" >&2
 done
+echo "real tree built and run in $(($(date +%s) - start)) s"
 
 # Rows side by side
 printf '%s\n' "$@" | xargs -P "$parallel" -I{} bash -c 'run_row {}' > /dev/null

@@ -9,7 +9,8 @@ cover
 ~cover: mode prove
 cover: mode cover
 cover: depth 16
-timeout 480
+~progress: timeout 480
+progress: timeout 120
 loss: depth 3
 credit: depth 6
 flush: depth 6

@@ -2,7 +2,7 @@
 
 SHELL      := /bin/bash
 BUILD      ?= build
-JOBS       ?= 2
+JOBS       ?= $(shell nproc 2> /dev/null || echo 2)
 VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
@@ -15,8 +15,9 @@ REF_SV     := dv/ref/fa_ref_pkg.sv
 REF_C      := dv/ref/fa_ref.c
 RESULTS    := $(BUILD)/results.txt
 
-VFLAGS     := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-              -O2 --x-assign unique --x-initial unique -CFLAGS -O1
+VCOMMON    := --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique \
+              -CFLAGS -O1
+VFLAGS     := --binary -j $(JOBS) $(VCOMMON)
 
 # The single-router and unit testbenches carry line, branch and cover point
 # coverage, so one run of the test list gives both the test results and the
@@ -36,11 +37,9 @@ TB_route_unit := dv/tb/unit/tb_route_unit.sv
 TB_mgmt       := dv/tb/mgmt/tb_mgmt.sv
 
 # The multi-router benches verilate the router once and share it between
-# tiles. The single-router bench with coverage is the longest compile, so its
-# files are compiled one by one on more jobs.
+# tiles
 EXTRA_torus   := --hierarchical dv/tb/torus/fa_tb_torus.vlt
 EXTRA_mgmt    := --hierarchical dv/tb/mgmt/fa_tb_mgmt.vlt
-EXTRA_router  := --build-jobs 6 --output-groups 0
 COMMON_TB     := $(sort $(wildcard dv/tb/common/*pkg.sv)) $(filter-out %pkg.sv,$(sort $(wildcard dv/tb/common/*.sv)))
 
 .PHONY: all ci lint elab test coverage formal model synth clean results-reset summary benches
@@ -79,15 +78,23 @@ elab:
 	   echo "PASS elab" | tee -a $(RESULTS); \
 	 else tail -30 $(BUILD)/elab/yosys.log; echo "FAIL elab" | tee -a $(RESULTS); fi
 
-# Testbench binaries
+# Testbench binaries, verilated first and then compiled by the generated
+# makefile under this make's job slots, so that benches built side by side
+# share JOBS. Every C++ file is kept apart (no output groups), so that a
+# mutant rebuild compiles only the files its fault changes.
 define BENCH_RULE
-$(BUILD)/$(1)/tb: $$(TB_$(1)) $$(COMMON_TB) $$(MODELS) $$(REF_SV) $$(REF_C) $$(shell sed -n 's/^\(rtl\/.*\)/\1/p' $(RTL_F) $(CHK_F)) $$(wildcard dv/tb/$(2)/*.sv) $$(wildcard dv/tb/$(2)/*.svh)
+$(BUILD)/$(1)/obj/Vtb_$(1).mk: $$(TB_$(1)) $$(COMMON_TB) $$(MODELS) $$(REF_SV) $$(REF_C) $$(shell sed -n 's/^\(rtl\/.*\)/\1/p' $(RTL_F) $(CHK_F)) $$(wildcard dv/tb/$(2)/*.sv) $$(wildcard dv/tb/$(2)/*.svh)
 	@mkdir -p $(BUILD)/$(1)
-	@start=$$$$SECONDS; $(VERILATOR) $(VFLAGS) $(VEXTRA) $(if $(filter $(1),$(COV_BENCHES)),$(COV_FLAGS)) -Idv/tb/$(2) -Idv/tb/common -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
+	@start=$$$$SECONDS; $(VERILATOR) --cc --exe --main --output-groups 0 $(VCOMMON) $(VEXTRA) $(if $(filter $(1),$(COV_BENCHES)),$(COV_FLAGS)) -Idv/tb/$(2) -Idv/tb/common -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
 	  $$(filter-out $$(TB_$(1)),$$(wildcard dv/tb/$(2)/*.sv)) $$(TB_$(1)) $(abspath $(REF_C)) \
 	  $$(EXTRA_$(1)) --top-module tb_$(1) --Mdir $(BUILD)/$(1)/obj -o ../tb > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }; \
-	  echo "$$$$((SECONDS - start)) s" > $(BUILD)/$(1)/build.time
+	  echo "verilate $$$$((SECONDS - start)) s" > $(BUILD)/$(1)/build.time
+
+$(BUILD)/$(1)/tb: $(BUILD)/$(1)/obj/Vtb_$(1).mk
+	@start=$$$$SECONDS; $(MAKE) --no-print-directory -C $(BUILD)/$(1)/obj -f Vtb_$(1)$(if $(findstring --hierarchical,$(EXTRA_$(1))),_hier).mk \
+	  >> $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }; \
+	  echo "compile $$$$((SECONDS - start)) s" >> $(BUILD)/$(1)/build.time
 endef
 
 $(eval $(call BENCH_RULE,router,router))
@@ -109,9 +116,9 @@ BENCHES := $(filter $(SLOW_BENCHES),$(BENCHES)) $(filter-out $(SLOW_BENCHES),$(B
 test:
 	@mkdir -p $(BUILD)/logs
 	@rm -rf $(BUILD)/coverage/tests && mkdir -p $(BUILD)/coverage/tests
-	-@$(MAKE) --no-print-directory -k -j 3 $(BENCHES:%=$(BUILD)/%/tb) $(BUILD)/ref/selftest \
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(BENCHES:%=$(BUILD)/%/tb) $(BUILD)/ref/selftest \
 	  > $(BUILD)/logs/prebuild.log 2>&1
-	@dv/run_tests.sh dv/tests.list $(BUILD) $(RESULTS)
+	@dv/run_tests.sh dv/tests.list $(BUILD) $(RESULTS) $(JOBS)
 
 # Coverage of the test list run above, against the targets and the cover points
 COVER_BENCHES := router
@@ -210,9 +217,9 @@ gatesim-reset: gate-netlist
 	 if grep -q "^TEST PASSED: gate_reset" $(BUILD)/gate/reset.log && ! grep -q "^TEST FAILED" $(BUILD)/gate/reset.log; \
 	 then echo "PASS gatesim-reset"; else tail -25 $(BUILD)/gate/reset.log; echo "FAIL gatesim-reset"; exit 1; fi
 
-# Mutation table rows, each applied to its own copy of the tree, four side by side
-# with two compile jobs each
-MUTANT_JOBS ?= 4
+# Mutation table rows, each applied to its own copy of the tree and built from
+# the real tree's bench objects, one row per job
+MUTANT_JOBS ?= $(JOBS)
 .PHONY: mutants
 mutants:
 	@mkdir -p $(BUILD)

@@ -8,7 +8,7 @@ export LC_ALL=C
 root=$(cd "$(dirname "$0")/../.." && pwd)
 export root table=$root/dv/mutants/mutants.tsv
 export build=$root/build limit=${MUTANT_TIMEOUT:-900} tests=""
-parallel=3
+parallel=$(nproc)
 results=""
 while getopts b:j:r:t: option; do
   case $option in
@@ -21,15 +21,15 @@ while getopts b:j:r:t: option; do
 done
 shift $((OPTIND - 1))
 
-# Test run in a tree whose bench is built, from the same random initial state
-# as in the test list: passed, killed, timeout or error.
+# Test run on a built bench, from the same random initial state as in the
+# test list: passed, killed, timeout or error.
 # A failed check, assertion or cycle watchdog is a kill, a crash is not.
 run_test() {
-  local tree=$1 test=$2 log=$3 bench name seed init
+  local benches=$1 test=$2 log=$3 bench name seed init
   IFS=. read -r bench name seed <<< "$test"
   init=$(( $(printf '%s' "$test" | cksum | cut -d' ' -f1) % 2147483646 + 1 ))
-  (cd "$tree" && timeout "$limit" "build/$bench/tb" +test="$name" +seed="$seed" \
-    +verilator+rand+reset+2 +verilator+seed+"$init") > "$log" 2>&1
+  timeout "$limit" "$benches/$bench/tb" +test="$name" +seed="$seed" \
+    +verilator+rand+reset+2 +verilator+seed+"$init" +verilator+coverage+file+"$log.dat" > "$log" 2>&1
   case $? in
     124) echo timeout ;;
     *) if grep -q -e "^TEST FAILED" -e "Assertion failed" "$log"; then echo killed
@@ -38,24 +38,53 @@ run_test() {
   esac
 }
 
-# Copy of the tree, and a bench built in it with the Makefile's flags but
-# without coverage. Verilator is told not to merge its files for the compiler,
-# so that the cache keeps every file that the fault leaves unchanged.
 copy_tree() {
   mkdir -p "$1"
   cp -a "$root/Makefile" "$root/rtl" "$root/dv" "$root/syn" "$1/"
 }
 
-build_bench() {
-  [[ -e "$1/build/$2/tb" ]] ||
-    make -C "$1" --no-print-directory BUILD=build JOBS=2 COVERAGE=0 \
-      EXTRA_router= VEXTRA="--output-groups 0" "build/$2/tb" >> "$1/../build_$2.log" 2>&1
-  [[ -e "$1/build/$2/tb" ]]
+# Bench of a mutant tree, built from a copy of the real tree's object folder.
+# Verilator rewrites every file it generates, so each file that the fault left
+# unchanged gets back the time of its real-tree copy and make compiles only
+# the others. A changed header rebuilds the precompiled header and everything
+# after it. The generated makefile names the reference model by the tree's
+# own path, so a makefile that differs only there keeps its time too, because
+# a changed makefile rebuilds the runtime objects. The build is refused unless
+# Verilator read the mutated source and the bench was linked again.
+build_mutant() {
+  local tree=$1 bench=$2 file=$3 log=$4
+  local gold=$build/$bench/obj obj=$tree/build/$bench/obj stamp=$tree/build/$bench/verilated
+  local header_changed=0 changed=0 name
+  mkdir -p "$tree/build/$bench"
+  cp -a "$gold" "$tree/build/$bench/" || return 1
+  rm -f "$obj/Vtb_$bench.mk" "$tree/build/$bench/tb"
+  touch "$stamp"
+  make -C "$tree" --no-print-directory BUILD=build "build/$bench/obj/Vtb_$bench.mk" >> "$log" 2>&1 || return 1
+
+  while read -r name; do
+    if cmp -s "$obj/$name" "$gold/$name" ||
+       { [[ $name == *.mk ]] && cmp -s <(grep -v dv/ref "$obj/$name") <(grep -v dv/ref "$gold/$name"); }; then
+      touch -r "$gold/$name" "$obj/$name"
+    else
+      [[ $name == *.h ]] && header_changed=1
+      [[ $name == *.cpp || $name == *.h ]] && changed=$((changed + 1))
+      echo "changed: $name" >> "$log"
+    fi
+  done < <(find "$obj" -maxdepth 1 -type f -newer "$stamp" -printf '%f\n')
+  if ((header_changed)); then touch "$obj"/*__pch.h; fi
+  echo "$changed generated files changed" >> "$log"
+
+  make -C "$tree" --no-print-directory BUILD=build -o "build/$bench/obj/Vtb_$bench.mk" "build/$bench/tb" >> "$log" 2>&1
+  cat "$tree/build/$bench/build.log" >> "$log"
+  [[ -x "$tree/build/$bench/tb" && "$tree/build/$bench/tb" -nt "$tree/$file" ]] || return 1
+  [[ "$(grep -F "\"$file\"" "$obj/Vtb_${bench}__verFiles.dat" | cut -d'"' -f2)" != \
+     "$(grep -F "\"$file\"" "$gold/Vtb_${bench}__verFiles.dat" | cut -d'"' -f2)" ]] || return 1
+  ((changed > 0)) || echo unchanged
 }
 
 # One row: find its old text, apply it to a copy, build and run its tests
 run_row() {
-  local id=$1 unit file line old new test found outcome="" result detail="" started built
+  local id=$1 unit file line old new test found outcome="" result detail="" started built state
   local dir=$build/mutants/$id
   IFS=$'\t' read -r _ unit file line _ _ old new test _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   [[ -n "$tests" ]] && test=$tests
@@ -90,10 +119,13 @@ run_row() {
         result=no-baseline
       else
         started=$SECONDS
-        if build_bench "$dir/mutant" "$bench"; then
+        if state=$(build_mutant "$dir/mutant" "$bench" "$file" "$dir/build_$bench.log"); then
           built=$SECONDS
-          result=$(run_test "$dir/mutant" "$one" "$dir/$one.log")
-          one+=" (build $((built - started)) s, run $((SECONDS - built)) s)"
+          result=$(run_test "$dir/mutant/build" "$one" "$dir/$one.log")
+          # A model that came out identical to the real tree's cannot be
+          # told apart by any test, so its row is not counted as killed
+          [[ $state == unchanged ]] && result=unchanged
+          one+=" (build $((built - started)) s, $(grep -m 1 -o "^[0-9]* generated" "$dir/build_$bench.log") files changed, run $((SECONDS - built)) s)"
         else
           result=no-build
         fi
@@ -106,11 +138,14 @@ run_row() {
   printf '%s\t%s\t%s\n' "$id" "$outcome" "${detail%; }" | tee "$dir/result"
   rm -rf "$dir/mutant"
 }
-export -f run_test copy_tree build_bench run_row
+export -f run_test copy_tree build_mutant run_row
 
-# Compiler cache, so that a row compiles little more than its own unit
+# Compiler cache for what the file times cannot save, such as the router block
+# of a hierarchical bench. The precompiled header is only cached with these
+# sloppiness settings.
 if command -v ccache > /dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR=$build/mutants/ccache CCACHE_BASEDIR=$build/mutants
+  export OBJCACHE=ccache CCACHE_DIR=$build/mutants/ccache CCACHE_BASEDIR=$build/mutants \
+    CCACHE_SLOPPINESS=pch_defines,time_macros
 fi
 
 # Rows to run: the given ones, or every live row that is not waived
@@ -123,15 +158,19 @@ for id in "$@"; do
 done
 start=$(date +%s)
 
-# Every simulation test of the rows, on a copy of the real tree first
+# Every simulation test of the rows on the real tree's benches first, which
+# are built here when the test list has not built them
 base=$build/mutants/base
 rm -rf "$base"
-copy_tree "$base/tree"
+mkdir -p "$base"
 for id in "$@"; do
   [[ -n "$tests" ]] && echo "${tests//,/ }" || awk -F'\t' -v id="$id" '$1 == id { gsub(/,/, " ", $9); print $9 }' "$table"
 done | tr ' ' '\n' | grep -v '^eqy\.' | sort -u > "$base/tests"
-cut -d. -f1 "$base/tests" | sort -u | xargs -P "$parallel" -I{} bash -c 'build_bench "$0" {}' "$base/tree"
-xargs -P "$parallel" -I{} bash -c 'run_test "$0" {} "$0/../{}.log" > "$0/../{}"' "$base/tree" < "$base/tests"
+for bench in $(cut -d. -f1 "$base/tests" | sort -u); do
+  make -C "$root" --no-print-directory -j "$parallel" BUILD="$build" "$build/$bench/tb" > "$base/build_$bench.log" 2>&1 ||
+    tail -20 "$base/build_$bench.log"
+done
+xargs -P "$parallel" -I{} bash -c 'run_test "$build" {} "$0/{}.log" > "$0/{}"' "$base" < "$base/tests"
 for test in $(cat "$base/tests"); do
   [[ "$(cat "$base/$test")" == passed ]] || echo "$test does not pass on the real tree" >&2
 done

@@ -148,10 +148,11 @@ Each line is an open item with its reason. A test listed as known stays in
 the suite, and `make ci` lists it without counting it.
 
 - `formal-progress` is not closed. Its k-induction at depth 17 on the
-  allocator of the reduced build does not finish within the 480 s limit, so
-  the bound N = 16 is unconfirmed (a bounded search from reset found a wait of
-  10 cycles, so N is at least 11). Two formulations were tried, on the whole
-  reduced router and on the allocator alone. `make ci` lists it as known.
+  allocator of the reduced build did not finish within 480 s, so the bound
+  N = 16 is unconfirmed (a bounded search from reset found a wait of 10
+  cycles, so N is at least 11). Two formulations were tried, on the whole
+  reduced router and on the allocator alone. `make formal` now stops it after
+  120 s (the other proofs keep 480 s), and `make ci` lists it as known.
 - The proofs cut the management unit's outputs and hold the configuration at
   symbolic legal values, so the management unit is not covered by them. The
   full-size progress bound of 1,024 cycles in the allocator checker is a

@@ -176,8 +176,12 @@ for test in $(cat "$base/tests"); do
 done
 echo "real tree built and run in $(($(date +%s) - start)) s"
 
-# Rows side by side
-printf '%s\n' "$@" | xargs -P "$parallel" -I{} bash -c 'run_row {}' > /dev/null
+# Rows side by side under one make, whose job slots the rows' own builds share,
+# so that a row whose fault renames Verilator's temporaries and recompiles its
+# whole bench gets the slots the other rows leave free
+printf 'SHELL := /bin/bash\nrows := %s\nall: $(rows)\n.PHONY: $(rows)\n$(rows):\n\t+@run_row $@ > /dev/null\n' "$*" \
+  > "$build/mutants/rows.mk"
+make --no-print-directory -k -j "$parallel" -f "$build/mutants/rows.mk"
 declare -A total
 for id in "$@"; do
   outcome=error detail="no result"

@@ -82,7 +82,7 @@ yices, eqy, ccache, gcc and GNU make.
 | `make test` | Reference model self-test, unit and top-level testbenches, every test from a random initial state seeded from its name |
 | `make coverage` | `make test` with the single-router and unit benches built for coverage, then line, branch and cover point figures from that run |
 | `make formal` | SymbiYosys proofs on the reduced three-port router, one line per property, and the harness's reachability covers |
-| `make mutants` | Each row of the mutation table on its own copy of the tree, against its test or eqy proof |
+| `make mutants` | Each row of the mutation table on its own copy of the tree, against its test or eqy proof. A row's bench is rebuilt from the objects of the test bench, recompiling only the generated files that its fault changes |
 | `make model` | Murphi models (outside CI, installs rumur) |
 | `make synth` | Stock OpenROAD flow synthesis of the full router and slow-corner timing (outside CI) |
 | `make pnr` | Layout of each unit at full size with the stock OpenROAD flow, and its sign-off check (outside CI) |

@@ -3,15 +3,18 @@
 const
   -- false lets the flush unit ignore a nominated spike
   NominatedWaits: true;
-  -- false lets an input nominate the slot it nominated in the cycle before
-  ExcludeNominated: true;
+  -- false lets an output grant a nomination of the slot it granted in the
+  -- cycle before
+  IgnoreGranted: true;
   -- false lets an output grant on the room seen at nomination
   ExactRoom: true;
 
   -- Sizes are cut to finish within the limit of make model. The router has only
   -- its west input, east output and local port, every spike goes east and local,
-  -- the upstream tile sends one spike per step, and no port is disabled. Spikes on
-  -- VC1 as well take the model past the limit.
+  -- the upstream tile sends one spike per step, and no port is disabled. Two
+  -- banks per input, or spikes on VC1 as well, take the model past the limit.
+  -- With one bank each input nominates one slot from all of its slots.
+  Banks: 1;
   UpSpikesVc1: false;
   SlotsPerVc: 2;
   DownSlots: 1;
@@ -25,6 +28,9 @@ type
   Vc: 0..1;
   SlotIdx: 0..SlotsPerVc-1;
   SlotCount: 0..SlotsPerVc;
+  -- slot i of a pool is in bank i % 2
+  Bank: 0..1;
+  Order: 0..Banks-1;
   WestIdx: 0..2*SlotsPerVc-1;
   WestCount: 0..2*SlotsPerVc;
   EjIdx: 0..EjDepth-1;
@@ -45,20 +51,20 @@ type
     vc: Vc;
   end;
 
-  Stage: record
-    valid: boolean;
-    flit: Flit;
-  end;
-
-  -- slot memory (step), header sideband (parity) and pending branches
-  Routed: record
+  -- A slot is taken in the cycle its flit goes to the route unit and routed
+  -- at the route result. It holds the slot memory (step), the header sideband
+  -- (parity) and the pending branches.
+  SlotState: enum { Free, Unrouted, Routed };
+  Slot: record
+    state: SlotState;
     step: Step;
     parity: Parity;
     pend_east: boolean;
     pend_local: boolean;
   end;
+  Pool: array [SlotIdx] of Slot;
 
-  -- one slot of an input and its branches that had room
+  -- one slot of a bank and its branches that had room
   Nomination: record
     valid: boolean;
     chan: InChan;
@@ -66,11 +72,14 @@ type
     east: boolean;
     local: boolean;
   end;
-  Picks: array [Input] of Nomination;
+  Pair: array [Bank] of Nomination;
+  Picks: array [Input] of Pair;
 
-  Pool: record
-    count: SlotCount;
-    entry: array [SlotIdx] of Routed;
+  -- flit at the route unit and the slot it was written into
+  Take: record
+    valid: boolean;
+    flit: Flit;
+    slot: SlotIdx;
   end;
 
   EjEntry: record
@@ -93,13 +102,13 @@ var
   -- input ports
   west_fifo: array [WestIdx] of Flit;
   west_count: WestCount;
-  west_take: Stage;
+  west_take: Take;
   local_fifo: array [SlotIdx] of Flit;
   local_count: SlotCount;
-  local_take: Stage;
+  local_take: Take;
   pool: array [InChan] of Pool;
 
-  -- allocator input stage
+  -- allocator
   nom: Picks;
 
   -- flush state
@@ -170,7 +179,12 @@ end;
 
 function Nominated(c: InChan; i: SlotIdx): boolean;
 begin
-  return nom[InputOf(c)].valid & nom[InputOf(c)].chan = c & nom[InputOf(c)].slot = i;
+  for b: Bank do
+    if nom[InputOf(c)][b].valid & nom[InputOf(c)][b].chan = c & nom[InputOf(c)][b].slot = i then
+      return true;
+    end;
+  end;
+  return false;
 end;
 
 -- waiting spikes as the flush unit sees them, from the pending branches and the
@@ -179,8 +193,8 @@ function PendingEast(v: Vc; q: Parity): boolean;
 begin
   for c: InChan do
     for i: SlotIdx do
-      if i < pool[c].count then
-        if pool[c].entry[i].pend_east & EastVc(c) = v & pool[c].entry[i].parity = q
+      if pool[c][i].state = Routed then
+        if pool[c][i].pend_east & EastVc(c) = v & pool[c][i].parity = q
            & (NominatedWaits | !Nominated(c, i)) then
           return true;
         end;
@@ -194,8 +208,8 @@ function PendingLocal(q: Parity): boolean;
 begin
   for c: InChan do
     for i: SlotIdx do
-      if i < pool[c].count then
-        if pool[c].entry[i].pend_local & pool[c].entry[i].parity = q
+      if pool[c][i].state = Routed then
+        if pool[c][i].pend_local & pool[c][i].parity = q
            & (NominatedWaits | !Nominated(c, i)) then
           return true;
         end;
@@ -210,8 +224,8 @@ function OwedEast(v: Vc; q: Parity): boolean;
 begin
   for c: InChan do
     for i: SlotIdx do
-      if i < pool[c].count then
-        if pool[c].entry[i].pend_east & EastVc(c) = v & Par(pool[c].entry[i].step) = q then
+      if pool[c][i].state = Routed then
+        if pool[c][i].pend_east & EastVc(c) = v & Par(pool[c][i].step) = q then
           return true;
         end;
       end;
@@ -224,8 +238,8 @@ function OwedLocal(q: Parity): boolean;
 begin
   for c: InChan do
     for i: SlotIdx do
-      if i < pool[c].count then
-        if pool[c].entry[i].pend_local & Par(pool[c].entry[i].step) = q then
+      if pool[c][i].state = Routed then
+        if pool[c][i].pend_local & Par(pool[c][i].step) = q then
           return true;
         end;
       end;
@@ -244,13 +258,20 @@ begin
   return !sent[2] & ej_count < EjDepth & FlagsReady(2, Par(ret)) & !PendingLocal(Par(ret));
 end;
 
--- local slots in use, from slot write to the last branch
-function LocalUsed(): SlotCount;
+function Occupied(c: InChan): SlotCount;
 var n: SlotCount;
 begin
-  n := local_count + pool[2].count;
-  if local_take.valid then n := n + 1; end;
+  n := 0;
+  for i: SlotIdx do
+    if pool[c][i].state != Free then n := n + 1; end;
+  end;
   return n;
+end;
+
+-- local slots in use, from slot write to the last branch
+function LocalUsed(): SlotCount;
+begin
+  return local_count + Occupied(2);
 end;
 
 -- Census of steps in flight, for the two-step claim
@@ -315,7 +336,7 @@ begin
   for c: InChan do
     tok_next[c] := tok_next[c] - 2;
     for i: SlotIdx do
-      if i < pool[c].count then pool[c].entry[i].step := pool[c].entry[i].step - 2; end;
+      if pool[c][i].state = Routed then pool[c][i].step := pool[c][i].step - 2; end;
     end;
   end;
   for i: WestIdx do
@@ -331,92 +352,207 @@ begin
   end;
 end;
 
--- Route stage result, written at the clock edge
+-- Slots
 
-procedure RouteResult(c: InChan; f: Flit; retiring: boolean);
-var n: SlotCount;
+procedure SlotFree(c: InChan; i: SlotIdx);
 begin
-  if f.kind = Token then
-    assert f.step = tok_next[c] "token out of order";
-    if flag[c][Par(f.step)] then
-      error "token repeat";
-    end;
-    assert f.step >= ret & f.step <= ret + 1 "token parity names the wrong step";
-    assert !(retiring & Par(f.step) = Par(ret)) "flag set in its retire cycle";
-    flag[c][Par(f.step)] := true;
-    tok_next[c] := f.step + 1;
-    if c < 2 then up[c].cred := up[c].cred + 1; end;
-  else
-    assert f.step >= tok_next[c] "spike behind the token of its step";
-    assert f.step >= ret & f.step <= ret + 1 "spike parity names the wrong step";
-    n := pool[c].count;
-    pool[c].entry[n].step := f.step;
-    pool[c].entry[n].parity := Par(f.step);
-    pool[c].entry[n].pend_east := true;
-    pool[c].entry[n].pend_local := true;
-    pool[c].count := n + 1;
-  end;
-end;
-
--- Nominations written at this edge follow their slots as the pool closes up
-procedure PoolRemove(c: InChan; i: SlotIdx; var next: Picks);
-begin
-  for n: Input do
-    if next[n].valid & next[n].chan = c then
-      assert next[n].slot != i "nomination names a freed slot";
-      if next[n].slot > i then next[n].slot := next[n].slot - 1; end;
-    end;
-  end;
-  Count(pool[c].entry[i].step, -1);
-  for j: SlotIdx do
-    if j >= i & j + 1 < pool[c].count then pool[c].entry[j] := pool[c].entry[j + 1]; end;
-  end;
-  pool[c].count := pool[c].count - 1;
-  undefine pool[c].entry[pool[c].count];
+  undefine pool[c][i];
+  pool[c][i].state := Free;
   if c < 2 then up[c].cred := up[c].cred + 1; end;
 end;
 
--- Input stage: the first slot of the input with a pending branch that has room by
--- the registered counters, the route result of this cycle last
-procedure Nominate(n: Input; var pick: Nomination);
-var east: boolean; local: boolean; chan: InChan;
+-- With one bank the slot number only orders the candidates, so we keep the
+-- occupied slots at the bottom of the pool in arrival order to keep the state
+-- space small
+procedure Compact(c: InChan);
+var low: 0..SlotsPerVc; map: array [SlotIdx] of SlotIdx;
 begin
-  undefine pick;
-  pick.valid := false;
+  low := 0;
+  for i: SlotIdx do
+    if pool[c][i].state != Free then
+      map[i] := low;
+      if low != i then pool[c][low] := pool[c][i]; end;
+      low := low + 1;
+    end;
+  end;
+  for i: SlotIdx do
+    if i >= low then
+      undefine pool[c][i];
+      pool[c][i].state := Free;
+    end;
+  end;
+  for b: Bank do
+    if nom[InputOf(c)][b].valid & nom[InputOf(c)][b].chan = c then
+      assert !isundefined(map[nom[InputOf(c)][b].slot]) "nomination left on a freed slot";
+      nom[InputOf(c)][b].slot := map[nom[InputOf(c)][b].slot];
+    end;
+  end;
+  if c = 2 then
+    if local_take.valid then local_take.slot := map[local_take.slot]; end;
+  elsif west_take.valid & west_take.flit.vc = c then
+    west_take.slot := map[west_take.slot];
+  end;
+end;
+
+-- Slot of an arriving flit from the occupancy at the start of the cycle: the
+-- bank with fewer occupied slots, bank 0 on a tie, unless that bank has no free
+-- slot of the VC, then the lowest free slot of the VC in the bank
+function ArrivalSlot(c: InChan): SlotIdx;
+var used: array [Bank] of 0..2*SlotsPerVc; has_free: array [Bank] of boolean; b: Bank;
+begin
+  for k: Bank do
+    used[k] := 0;
+    has_free[k] := false;
+  end;
+  for d: InChan do
+    if InputOf(d) = InputOf(c) then
+      for i: SlotIdx do
+        if pool[d][i].state != Free then used[i % 2] := used[i % 2] + 1; end;
+      end;
+    end;
+  end;
+  for i: SlotIdx do
+    if pool[c][i].state = Free then has_free[i % 2] := true; end;
+  end;
+  assert has_free[0] | has_free[1] "flit without a free slot";
+  b := 0;
+  if !has_free[0] | (has_free[1] & used[1] < used[0]) then b := 1; end;
+  for i: SlotIdx do
+    if (i % 2 = b | Banks = 1) & pool[c][i].state = Free then return i; end;
+  end;
+  error "no free slot in the chosen bank";
+end;
+
+-- Route stage result, written at the clock edge
+
+procedure RouteResult(c: InChan; t: Take; retiring: boolean);
+begin
+  assert pool[c][t.slot].state = Unrouted "route result for a slot not taken";
+  if t.flit.kind = Token then
+    assert t.flit.step = tok_next[c] "token out of order";
+    if flag[c][Par(t.flit.step)] then
+      error "token repeat";
+    end;
+    assert t.flit.step >= ret & t.flit.step <= ret + 1 "token parity names the wrong step";
+    assert !(retiring & Par(t.flit.step) = Par(ret)) "flag set in its retire cycle";
+    flag[c][Par(t.flit.step)] := true;
+    tok_next[c] := t.flit.step + 1;
+    SlotFree(c, t.slot);
+  else
+    assert t.flit.step >= tok_next[c] "spike behind the token of its step";
+    assert t.flit.step >= ret & t.flit.step <= ret + 1 "spike parity names the wrong step";
+    pool[c][t.slot].state := Routed;
+    pool[c][t.slot].step := t.flit.step;
+    pool[c][t.slot].parity := Par(t.flit.step);
+    pool[c][t.slot].pend_east := true;
+    pool[c][t.slot].pend_local := true;
+  end;
+end;
+
+-- Input stage
+
+-- a slot being routed in this cycle, whose result the input stage sees at once
+function RoutingSpike(c: InChan; i: SlotIdx): boolean;
+begin
+  if c = 2 then
+    return local_take.valid & local_take.slot = i & local_take.flit.kind = Spike;
+  end;
+  return west_take.valid & west_take.flit.vc = c & west_take.slot = i & west_take.flit.kind = Spike;
+end;
+
+-- pending branches with room by the registered counters
+function CandEast(c: InChan; i: SlotIdx): boolean;
+begin
+  if cred_east[EastVc(c)] = 0 then return false; end;
+  if pool[c][i].state = Routed then return pool[c][i].pend_east; end;
+  return RoutingSpike(c, i);
+end;
+
+function CandLocal(c: InChan; i: SlotIdx): boolean;
+begin
+  if ej_count = EjDepth then return false; end;
+  if pool[c][i].state = Routed then return pool[c][i].pend_local; end;
+  return RoutingSpike(c, i);
+end;
+
+function BankAsks(n: Input; b: Bank; east: boolean): boolean;
+begin
   for c: InChan do
     if InputOf(c) = n then
       for i: SlotIdx do
-        if !pick.valid & i < pool[c].count then
-          if !(ExcludeNominated & Nominated(c, i)) then
-            east := pool[c].entry[i].pend_east & cred_east[EastVc(c)] > 0;
-            local := pool[c].entry[i].pend_local & ej_count < EjDepth;
-            if east | local then
-              pick.valid := true;
-              pick.chan := c;
-              pick.slot := i;
-              pick.east := east;
-              pick.local := local;
+        if i % 2 = b then
+          if (east & CandEast(c, i)) | (!east & CandLocal(c, i)) then return true; end;
+        end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+-- The bank order only matters when both banks have a candidate for one output
+function BanksCompete(n: Input): boolean;
+begin
+  return (BankAsks(n, 0, true) & BankAsks(n, 1, true))
+       | (BankAsks(n, 0, false) & BankAsks(n, 1, false));
+end;
+
+-- The output and slot pointers are not modelled. A bank takes the first output
+-- with a candidate (east, then local) and its first candidate slot with a
+-- branch there, and nominates every branch of that slot with room except those
+-- the other bank has nominated.
+procedure BankPick(n: Input; b: Bank; skip_east: boolean; skip_local: boolean; var pick: Nomination);
+var east: boolean;
+begin
+  undefine pick;
+  pick.valid := false;
+  for o: 0..1 do
+    east := o = 0;
+    if !pick.valid & !(east & skip_east) & !(!east & skip_local) then
+      for c: InChan do
+        if InputOf(c) = n then
+          for i: SlotIdx do
+            if !pick.valid & (i % 2 = b | Banks = 1) then
+              if (east & CandEast(c, i)) | (!east & CandLocal(c, i)) then
+                pick.valid := true;
+                pick.chan := c;
+                pick.slot := i;
+                pick.east := CandEast(c, i) & !skip_east;
+                pick.local := CandLocal(c, i) & !skip_local;
+              end;
             end;
           end;
         end;
       end;
     end;
   end;
+end;
 
-  if !pick.valid then
-    if n = 0 & west_take.valid then
-      if west_take.flit.kind = Spike then chan := west_take.flit.vc; pick.valid := true; end;
-    elsif n = 1 & local_take.valid then
-      if local_take.flit.kind = Spike then chan := 2; pick.valid := true; end;
-    end;
-    if pick.valid then
-      pick.chan := chan;
-      pick.slot := pool[chan].count;
-      pick.east := cred_east[EastVc(chan)] > 0;
-      pick.local := ej_count < EjDepth;
-      if !pick.east & !pick.local then
-        undefine pick;
-        pick.valid := false;
+procedure Nominate(n: Input; first: Bank; var pair: Pair);
+begin
+  BankPick(n, first, false, false, pair[first]);
+  if Banks = 2 then
+    BankPick(n, 1 - first, pair[first].valid & pair[first].east,
+             pair[first].valid & pair[first].local, pair[1 - first]);
+  else
+    undefine pair[1 - first];
+    pair[1 - first].valid := false;
+  end;
+end;
+
+-- Each output stage registers the slot it granted and ignores a nomination of
+-- that slot in the next cycle. That nomination is loaded at the same edge as the
+-- register, so we compare the two there and clear the nominated branch instead
+-- of keeping the register.
+procedure IgnoreGrant(var pair: Pair; chan: InChan; slot: SlotIdx; east: boolean);
+begin
+  if IgnoreGranted then
+    for b: Bank do
+      if pair[b].valid & pair[b].chan = chan & pair[b].slot = slot then
+        if east then pair[b].east := false; else pair[b].local := false; end;
+        if !pair[b].east & !pair[b].local then
+          undefine pair[b];
+          pair[b].valid := false;
+        end;
       end;
     end;
   end;
@@ -488,7 +624,6 @@ end;
 startstate "reset"
   undefine west_fifo;
   undefine local_fifo;
-  undefine pool;
   undefine ej;
   undefine west_take;
   undefine local_take;
@@ -497,14 +632,19 @@ startstate "reset"
   west_take.valid := false;
   local_take.valid := false;
   for c: InChan do
-    pool[c].count := 0;
+    for i: SlotIdx do
+      undefine pool[c][i];
+      pool[c][i].state := Free;
+    end;
     flag[c][0] := false;
     flag[c][1] := false;
     tok_next[c] := 0;
   end;
   for n: Input do
-    undefine nom[n];
-    nom[n].valid := false;
+    for b: Bank do
+      undefine nom[n][b];
+      nom[n][b].valid := false;
+    end;
   end;
   for o: OutChan do sent[o] := false; end;
   ret := 0;
@@ -527,18 +667,25 @@ startstate "reset"
   end;
 end;
 
-ruleset ua: UpAct; ca: CoreAct; da: DownAct; take: boolean do
+-- With two banks, the bank order register of each input is a free choice in
+-- every cycle, which covers every order it can take.
+ruleset ua: UpAct; ca: CoreAct; da: DownAct; take: boolean; west_first: Order; local_first: Order do
   rule "clock"
     UpLegal(ua) & CoreLegal(ca) & DownLegal(da)
     & (!take | (ej_count > 0 & !ej[0].marker))
+    & (west_first = 0 | BanksCompete(0)) & (local_first = 0 | BanksCompete(1))
   ==>
   var
     tok_east: 0..2;
     release: boolean;
     retire: boolean;
     east_in: 0..2;
+    east_bank: Bank;
     local_in: 0..2;
+    local_bank: Bank;
     next: Picks;
+    west_slot: SlotIdx;
+    local_slot: SlotIdx;
     chan: InChan;
     slot: SlotIdx;
     f: Flit;
@@ -551,48 +698,50 @@ ruleset ua: UpAct; ca: CoreAct; da: DownAct; take: boolean do
     tok_east := 2;
     if TokenReady(0) then tok_east := 0; elsif TokenReady(1) then tok_east := 1; end;
     release := ReleaseReady();
+    if west_count > 0 then west_slot := ArrivalSlot(west_fifo[0].vc); end;
+    if local_count > 0 then local_slot := ArrivalSlot(2); end;
 
-    -- The grant checks that a nomination is still live because a port disable
-    -- can remove its branch. Every port stays enabled here, so the nomination
-    -- must name its own slot and pending branches.
     for n: Input do
-      if nom[n].valid then
-        assert nom[n].slot < pool[nom[n].chan].count "nomination names a freed slot";
-        assert (!nom[n].east | pool[nom[n].chan].entry[nom[n].slot].pend_east)
-             & (!nom[n].local | pool[nom[n].chan].entry[nom[n].slot].pend_local)
-          "nomination names a branch already sent";
-      end;
+      assert !(nom[n][0].valid & nom[n][1].valid
+               & ((nom[n][0].east & nom[n][1].east) | (nom[n][0].local & nom[n][1].local)))
+        "both banks nominate one output";
     end;
 
-    -- east output stage: a token wins, otherwise the first nomination with a credit
+    -- East output stage: a token wins, otherwise the first nomination with a
+    -- credit. No port is disabled, so every nomination is live.
     east_in := 2;
     if tok_east = 2 then
       for n: Input do
-        if east_in = 2 & nom[n].valid then
-          if nom[n].east & (!ExactRoom | cred_east[EastVc(nom[n].chan)] > 0) then
-            east_in := n;
+        for b: Bank do
+          if east_in = 2 & nom[n][b].valid then
+            if nom[n][b].east & (!ExactRoom | cred_east[EastVc(nom[n][b].chan)] > 0) then
+              east_in := n;
+              east_bank := b;
+            end;
           end;
         end;
       end;
     end;
 
-    -- local output stage: the release marker wins, otherwise the first nomination
-    -- with a free queue entry
+    -- Local output stage: the release marker wins, otherwise the first
+    -- nomination with a free queue entry
     local_in := 2;
     if !release then
       for n: Input do
-        if local_in = 2 & nom[n].valid then
-          if nom[n].local & (!ExactRoom | ej_count < EjDepth) then
-            local_in := n;
+        for b: Bank do
+          if local_in = 2 & nom[n][b].valid then
+            if nom[n][b].local & (!ExactRoom | ej_count < EjDepth) then
+              local_in := n;
+              local_bank := b;
+            end;
           end;
         end;
       end;
     end;
 
-    -- input stage
-    for n: Input do
-      Nominate(n, next[n]);
-    end;
+    -- Input stage
+    Nominate(0, west_first, next[0]);
+    Nominate(1, local_first, next[1]);
 
     -- Core side of the ejection queue
 
@@ -624,14 +773,17 @@ ruleset ua: UpAct; ca: CoreAct; da: DownAct; take: boolean do
       cred_east[tok_east] := cred_east[tok_east] - 1;
       sent[tok_east] := true;
     elsif east_in != 2 then
-      chan := nom[east_in].chan;
-      slot := nom[east_in].slot;
-      s := pool[chan].entry[slot].step;
+      chan := nom[east_in][east_bank].chan;
+      slot := nom[east_in][east_bank].slot;
+      assert pool[chan][slot].state = Routed "grant of a freed slot";
+      assert pool[chan][slot].pend_east "grant of a branch already sent";
+      s := pool[chan][slot].step;
       assert cred_east[EastVc(chan)] > 0 "branch sent without room";
       assert s >= down_tok[EastVc(chan)] "spike behind the token of its step downstream";
       owed_east[EastVc(chan)][s] := owed_east[EastVc(chan)][s] - 1;
       cred_east[EastVc(chan)] := cred_east[EastVc(chan)] - 1;
-      pool[chan].entry[slot].pend_east := false;
+      pool[chan][slot].pend_east := false;
+      IgnoreGrant(next[east_in], chan, slot, true);
     end;
     switch da
     case DownCredit0: cred_east[0] := cred_east[0] + 1;
@@ -646,47 +798,54 @@ ruleset ua: UpAct; ca: CoreAct; da: DownAct; take: boolean do
       EjPush(true, ret);
       sent[2] := true;
     elsif local_in != 2 then
-      chan := nom[local_in].chan;
-      slot := nom[local_in].slot;
-      s := pool[chan].entry[slot].step;
+      chan := nom[local_in][local_bank].chan;
+      slot := nom[local_in][local_bank].slot;
+      assert pool[chan][slot].state = Routed "grant of a freed slot";
+      assert pool[chan][slot].pend_local "grant of a branch already sent";
+      s := pool[chan][slot].step;
       assert ej_count < EjDepth "branch sent without room";
       assert !exists j: EjIdx do j < ej_count & ej[j].marker & ej[j].step >= s endexists
         "spike queued behind the release of its step";
       EjPush(false, s);
-      pool[chan].entry[slot].pend_local := false;
+      pool[chan][slot].pend_local := false;
+      IgnoreGrant(next[local_in], chan, slot, false);
     end;
 
     -- Route results of last cycle's takes, seen by the flush unit from the next
-    -- cycle
+    -- cycle. A token frees its slot here.
 
     if west_take.valid then
-      RouteResult(west_take.flit.vc, west_take.flit, retire);
+      RouteResult(west_take.flit.vc, west_take, retire);
     end;
     if local_take.valid then
-      RouteResult(2, local_take.flit, retire);
+      RouteResult(2, local_take, retire);
     end;
 
     -- Slots whose last branch left are freed, the credit is seen next cycle
 
     for c: InChan do
-      for k: SlotIdx do
-        if SlotsPerVc - 1 - k < pool[c].count then
-          if !pool[c].entry[SlotsPerVc - 1 - k].pend_east
-             & !pool[c].entry[SlotsPerVc - 1 - k].pend_local then
-            PoolRemove(c, SlotsPerVc - 1 - k, next);
+      for i: SlotIdx do
+        if pool[c][i].state = Routed then
+          if !pool[c][i].pend_east & !pool[c][i].pend_local then
+            Count(pool[c][i].step, -1);
+            SlotFree(c, i);
           end;
         end;
       end;
     end;
     nom := next;
 
-    -- Take the next flit of each input in arrival order
+    -- Take the next flit of each input in arrival order into the slot chosen
+    -- at the start of the cycle
 
     undefine west_take;
     west_take.valid := false;
     if west_count > 0 then
+      assert pool[west_fifo[0].vc][west_slot].state = Free "arrival slot taken";
       west_take.valid := true;
       west_take.flit := west_fifo[0];
+      west_take.slot := west_slot;
+      pool[west_fifo[0].vc][west_slot].state := Unrouted;
       for j: WestIdx do
         if j + 1 < west_count then west_fifo[j] := west_fifo[j + 1]; end;
       end;
@@ -696,8 +855,11 @@ ruleset ua: UpAct; ca: CoreAct; da: DownAct; take: boolean do
     undefine local_take;
     local_take.valid := false;
     if local_count > 0 then
+      assert pool[2][local_slot].state = Free "arrival slot taken";
       local_take.valid := true;
       local_take.flit := local_fifo[0];
+      local_take.slot := local_slot;
+      pool[2][local_slot].state := Unrouted;
       for j: SlotIdx do
         if j + 1 < local_count then local_fifo[j] := local_fifo[j + 1]; end;
       end;
@@ -764,6 +926,10 @@ ruleset ua: UpAct; ca: CoreAct; da: DownAct; take: boolean do
       end;
       for o: OutChan do sent[o] := false; end;
       ret := ret + 1;
+    end;
+
+    if Banks = 1 then
+      for c: InChan do Compact(c); end;
     end;
 
     if MinStep() >= 2 then Renumber(); end;

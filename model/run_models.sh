@@ -11,7 +11,8 @@ command -v rumur > /dev/null || { echo "rumur not found"; echo "0 passed, 1 fail
 mkdir -p "$build"
 
 # check NAME FILE EXPECT: an empty EXPECT means no error may be found, otherwise
-# the checker must stop with the text EXPECT
+# the checker must stop with a message that matches the extended regular
+# expression EXPECT
 check() {
   local name=$1 file=$2 expect=$3
   local log="$build/$name.log" start status seconds states verdict left
@@ -41,7 +42,7 @@ check() {
     else
       verdict="FAIL (exit $status, see $log)"
     fi
-  elif [ "$status" -ne 0 ] && grep -qF "$expect" "$log"; then
+  elif [ "$status" -ne 0 ] && grep -qE "$expect" "$log"; then
     verdict="PASS (fails as expected: $expect)"
   else
     verdict="FAIL (expected \"$expect\", exit $status, see $log)"
@@ -83,10 +84,10 @@ pipe_variant() {
 pipe_variant nominated_not_waiting 's/^  NominatedWaits: true;/  NominatedWaits: false;/' \
   "ahead of a waiting spike"
 
-# An input nominates again the slot that its last nomination named, which the
-# output stage may be sending and freeing in that cycle
-pipe_variant no_exclusion 's/^  ExcludeNominated: true;/  ExcludeNominated: false;/' \
-  "nomination names a"
+# The output stage does not ignore a nomination of the slot it granted in the
+# cycle before, which the input stage made before the grant cleared the branch
+pipe_variant no_ignore 's/^  IgnoreGranted: true;/  IgnoreGranted: false;/' \
+  "freed slot|branch already sent"
 
 # The output stage trusts the room seen at nomination
 pipe_variant hint_room 's/^  ExactRoom: true;/  ExactRoom: false;/' \

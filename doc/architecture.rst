@@ -469,11 +469,9 @@ Flush pipeline model
 ~~~~~~~~~~~~~~~~~~~~
 
 The flush unit and the allocator are also checked together, cycle by cycle, in
-the Murphi model ``flush_pipe`` of ``make model``. The model already follows
-the allocation split over two cycles that is planned to close the allocation
-cycle. The RTL of this version still allocates in cycle 2 alone, as described
-under "Allocation", so the model does not check it. The hop keeps its three
-cycles:
+the Murphi model ``flush_pipe`` of ``make model``. The model follows the hop and
+the two-stage allocation described above, with one nomination per input where
+the RTL has one per slot memory bank:
 
 =====  ===================================================================
 Cycle  Work in the model
@@ -485,38 +483,62 @@ Cycle  Work in the model
        nominates at most one slot, with those of its pending branches that
        have room by the registered counters (credits, ejection queue
        entries). The nomination is registered at the end of the cycle, and
-       an absorbed token sets its flag at the same edge. A slot nominated in
-       one cycle is not a candidate in the next.
-2      Each output grants one nominating input after checking the room as it
-       is now and that the nomination is still live (slot occupied, branch
-       pending, port enabled). A ready token or release marker takes its
-       output ahead of any granted flit. Granted branches are cleared, and
-       the slot is freed with its last branch.
+       an absorbed token sets its flag at the same edge. A nominated slot
+       stays a candidate in the next cycle.
+2      Each output grants one nomination after checking the room as it is
+       now, and ignores a nomination of the slot it granted in the previous
+       cycle. A ready token or release marker takes its output ahead of any
+       granted flit. Granted branches are cleared, and the slot is freed
+       with its last branch.
 =====  ===================================================================
 
 A nominated spike keeps its pending branch until an output grants it. The
 flush unit takes its waiting spikes from the pending branches and from the
 type and parity kept beside each slot, not from the slot memory, so it still
 counts a nominated spike as waiting and the token of that step waits behind
-it. The only bypass is the route result into the input stage, and the only
-stall is the one-cycle exclusion of a nominated slot.
+it. The only bypass is the route result into the input stage.
+
+The output stage's register of the granted slot is loaded at the same edge as
+the nomination it will be compared with. The model therefore makes the
+comparison at that edge and clears the matching branch of the new nomination
+instead of keeping the register, which gives the same grants. As an example,
+the west input nominates slot 0 for east and local in cycle t, and both grant
+it in cycle t + 1, which frees the slot. The input stage has nominated slot 0
+again in cycle t + 1 for both outputs, so both branches of that nomination are
+cleared and nothing is granted from it in cycle t + 2.
 
 The model checks that no token or marker of parity p leaves an output channel
 while a spike of parity p has a branch pending there, nominated or not. Every
 spike of a step must have left east before the east token of that step and
-reached the core before its release. A nomination must still name an occupied
-slot and pending branches when the output stage reads it, and no branch may
-leave twice or without room. The fabric must stay within two steps, and every
-hold of the core must be able to end, which rules out a deadlock.
+reached the core before its release. A granted nomination must name an
+occupied slot and a pending branch, so no branch leaves twice and no freed slot
+is read, and no branch may leave without room. The fabric must stay within two
+steps, and from every state the model reaches, every hold of the core must be
+able to end, which rules out a deadlock.
 
-To finish within the limit, the model has only the west input, the east
-output and the local port of a ring router, 2 slots per VC, an ejection queue
-of 2 entries and one downstream credit per VC. The upstream tile sends one
-spike per step and only on VC0, so VC1 carries tokens alone. Every spike goes
-east and local, both stages have fixed priority (west before local, VC0
-before VC1, older slot first), and there is one nomination per input. No port
-is disabled, so a nomination is always live at its grant, and the model
-asserts that instead of exercising the live check.
+To finish within the limit, the model has only the west input, the east output
+and the local port of a ring router, 2 slots per VC, an ejection queue of 2
+entries and one downstream credit per VC. The upstream tile sends one spike per
+step and only on VC0, so VC1 carries tokens alone. Every spike goes east and
+local. The output stages have fixed priority (west before local). An input
+takes the first output with a candidate, east before local, and nominates its
+oldest slot with a branch there. No port is disabled, so a nomination is always
+live at its grant, and the model does not exercise the live check.
+
+With one nomination per input the model leaves out the second bank. It does not
+check the second nomination and the outputs it must leave to the first, the
+bank order register, two slots of one input leaving in the same cycle, or the
+bank an arriving flit is written into. The output and slot pointers are not
+modelled either.
+
+The model also has both banks, selected by setting ``Banks`` to 2. Each bank
+then nominates from its own slots, the second bank leaves out the outputs of
+the first, and the two nominations of an input must name disjoint outputs. The
+bank order is a free choice in every cycle, which covers every order the
+register can take, and an arriving flit takes its bank by the rule under "Slot
+pools". With spikes on VC0 alone a bank holds one candidate slot at most, so
+the pointers could not change a nomination there. That form runs past the
+limit of ``make model`` and is not part of it.
 
 Three variants must fail. They are deliberate test bugs applied to copies of
 the model by the run script.
@@ -526,9 +548,9 @@ Variant                     Change                                          Expe
 ==========================  ==============================================  ===========================
 ``nominated_not_waiting``   The flush unit ignores a nominated spike        A token or marker ahead of
                                                                             a waiting spike
-``no_exclusion``            A slot can be nominated in consecutive cycles   A nomination that names a
-                                                                            freed slot or a branch
-                                                                            already sent
+``no_ignore``               An output stage does not ignore a nomination    A nomination or grant of a
+                            of the slot it granted in the previous cycle    freed slot, or a grant of
+                                                                            a branch already sent
 ``hint_room``               The output stage grants on the room seen at     A branch sent without room
                             nomination
 ==========================  ==============================================  ===========================

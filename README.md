@@ -140,7 +140,7 @@ figures count Verilator's points (a line point is a block of statements, a
 branch point one arm of a condition). `make model` checks the flush protocol
 models and the VC2 flow-control model, each with negative variants that must
 fail. Its last run passed all 12 checks: `flush_msgs` (1,668,835 states),
-`flush_pipe` (609,092 states), `vc2_bubble` and its run with two credits, and
+`flush_pipe` (457,610 states), `vc2_bubble` and its run with two credits, and
 the eight variants, each failing with its expected error. Its time is given
 under known issues.
 
@@ -200,21 +200,25 @@ the suite, and `make ci` lists it without counting it.
   finished a run on this tree.
 - The minimum input delay of the unit layouts is an estimate of the launching
   clock tree (120 ps), not a figure taken from a layout of the full router.
-- `make model` took 9 min 49 s in one run, timed with `/usr/bin/time` and
-  pinned to two cores with `taskset -c 6,7`, while other builds ran on this
-  8-core machine. The load average was 17.9 before the run and 16.2 after it.
-  `flush_msgs` took 271 s and `flush_pipe` 196 s, counting generation and
-  compilation, against a 300 s limit on each checker run, so `flush_msgs` has
-  little margin on a loaded machine. The VC2 model covers rings of 2 and 3
-  with one credit per link (two on the ring of 2), and treats a disable and
+- `make model` took 8 min 0 s (479 s) in one run, timed with `/usr/bin/time`
+  and pinned to two cores with `taskset -c 6,7`, while other builds ran on this
+  8-core machine. The load average was 12.4 before the run and 17.8 after it.
+  `flush_msgs` took 162 s and `flush_pipe` 176 s, counting generation and
+  compilation, against a 300 s limit on each checker run, so both have little
+  margin on a more heavily loaded machine. The VC2 model covers rings of 2 and
+  3 with one credit per link (two on the ring of 2), and treats a disable and
   enable of a ring as one step with VC2 empty.
-- The flush pipeline model `flush_pipe` follows the two-stage allocation
-  described under "Flush pipeline model" in the architecture, which the RTL
-  does not have yet, so it says nothing about the allocator as built. It has
-  one nomination per input, fixed priority, no port disable and upstream
-  spikes on VC0 only. With spikes on VC1 as well, one run by hand of an
-  earlier revision of the model (before its east spike count was added) found
-  no error in 1,759,134 states but took 473 s, past the limit.
+- The flush pipeline model `flush_pipe` has one nomination per input, where the
+  allocator has one per slot memory bank. It therefore does not check the
+  second bank's nomination, the bank order, two departures from one input in a
+  cycle or the bank choice of an arriving flit. Its form with both banks
+  (`Banks` set to 2) found no error in 1,349,358 states in one run by hand, but
+  took 1,265 s pinned to the same two cores (load average 15.2 before, 19.0
+  after), past the limit. Both forms have fixed output priority, no output or
+  slot pointers, no port disable and upstream spikes on VC0 only. With spikes
+  on VC1 as well, one run by hand of an earlier revision of the model, before
+  the present allocation rules and its east spike count, found no error in
+  1,759,134 states but took 473 s.
 - Remote writes are posted. Software must keep the outstanding-request rule of
   "Remote access" in the specification. Breaking it can stop VC2, and no test
   runs that case.

@@ -219,8 +219,28 @@ module fa_alloc_in
     end
   end
 
+  // A bank whose nominations have missed their chosen output for UrgentAfter
+  // cycles in a row turns urgent. It goes first, keeps to the output it missed
+  // and asks the output stages for priority. The round robins alone can fall
+  // into a schedule that serves every other request of an output in the cycles
+  // in which one slot asks, and this ends it.
+  localparam int unsigned UrgentAfter = 8;
+  localparam int unsigned MissWidth = $clog2(UrgentAfter + 1);
+
+  logic      [NumBanks-1:0][MissWidth-1:0] miss_cnt_q;
+  port_vec_t                               urgent_out_q[NumBanks];
+  logic      [NumBanks-1:0]                urgent;
+  port_vec_t                               bank_cand   [NumBanks];
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_urgent
+    assign urgent[b] = (miss_cnt_q[b] == MissWidth'(UrgentAfter)) &&
+        ((cand_out[b] & urgent_out_q[b]) != '0);
+    assign bank_cand[b] = urgent[b] ? (cand_out[b] & urgent_out_q[b]) : cand_out[b];
+  end
+
   // Bank order as 2:1 selects in front of the serial part
   logic      first_q;
+  logic      lead_bank;
   port_vec_t lead_cand;
   port_vec_t lead_mask;
   port_vec_t lead_pick_branch [NumPorts];
@@ -228,14 +248,15 @@ module fa_alloc_in
   port_vec_t trail_mask;
   port_vec_t trail_pick_branch[NumPorts];
 
-  assign lead_cand  = first_q ? cand_out[1] : cand_out[0];
-  assign lead_mask  = first_q ? out_mask_q[1] : out_mask_q[0];
-  assign trail_cand = first_q ? cand_out[0] : cand_out[1];
-  assign trail_mask = first_q ? out_mask_q[0] : out_mask_q[1];
+  assign lead_bank  = (urgent == 2'b01) ? 1'b0 : (urgent == 2'b10) ? 1'b1 : first_q;
+  assign lead_cand  = lead_bank ? bank_cand[1] : bank_cand[0];
+  assign lead_mask  = lead_bank ? out_mask_q[1] : out_mask_q[0];
+  assign trail_cand = lead_bank ? bank_cand[0] : bank_cand[1];
+  assign trail_mask = lead_bank ? out_mask_q[0] : out_mask_q[1];
 
   for (genvar o = 0; o < NumPorts; o++) begin : g_order
-    assign lead_pick_branch[o]  = first_q ? pick_branch[1][o] : pick_branch[0][o];
-    assign trail_pick_branch[o] = first_q ? pick_branch[0][o] : pick_branch[1][o];
+    assign lead_pick_branch[o]  = lead_bank ? pick_branch[1][o] : pick_branch[0][o];
+    assign trail_pick_branch[o] = lead_bank ? pick_branch[0][o] : pick_branch[1][o];
   end
 
   // Serial part: the first bank's output and branches, then the second bank's
@@ -282,8 +303,8 @@ module fa_alloc_in
   for (genvar b = 0; b < NumBanks; b++) begin : g_chosen
     logic [BankIdxWidth-1:0] position;
 
-    assign chosen_out[b]    = (first_q == 1'(b)) ? lead_out : trail_out;
-    assign chosen_branch[b] = (first_q == 1'(b)) ? lead_branch : trail_branch;
+    assign chosen_out[b]    = (lead_bank == 1'(b)) ? lead_out : trail_out;
+    assign chosen_branch[b] = (lead_bank == 1'(b)) ? lead_branch : trail_branch;
     assign chosen_valid[b]  = port_on && (chosen_out[b] != '0);
 
     always_comb begin
@@ -331,6 +352,7 @@ module fa_alloc_in
   torus_vc_t                               vc_q      [NumBanks];
   logic      [NumBanks-1:0][  VcWidth-1:0] pool_q;
   logic      [NumBanks-1:0]                resp_q;
+  logic      [NumBanks-1:0]                urgent_q;
   logic                                    lead_q;
   port_vec_t                               blocked_q;
 
@@ -347,6 +369,7 @@ module fa_alloc_in
         vc_q[b]     <= '0;
         pool_q[b]   <= '0;
         resp_q[b]   <= 1'b0;
+        urgent_q[b] <= 1'b0;
       end else begin
         valid_q[b]  <= chosen_valid[b];
         slot_q[b]   <= chosen_slot[b];
@@ -358,6 +381,7 @@ module fa_alloc_in
         vc_q[b]     <= chosen_vc[b];
         pool_q[b]   <= chosen_pool[b];
         resp_q[b]   <= vc2_resp && (chosen_pool[b] == VcWidth'(Vc2));
+        urgent_q[b] <= urgent[b];
       end
     end
 
@@ -367,6 +391,7 @@ module fa_alloc_in
     assign nom.vc[b]     = vc_q[b];
     assign nom.pool[b]   = pool_q[b];
     assign nom.resp[b]   = resp_q[b];
+    assign nom.urgent[b] = urgent_q[b] && port_on;
   end
 
   always_ff @(posedge clk) begin
@@ -374,7 +399,7 @@ module fa_alloc_in
       lead_q    <= 1'b0;
       blocked_q <= '0;
     end else begin
-      lead_q    <= first_q;
+      lead_q    <= lead_bank;
       blocked_q <= blocked;
     end
   end
@@ -501,6 +526,28 @@ module fa_alloc_in
         assign hold_q[b][o][v]      = 1'b0;
         assign vc_missed[v]         = 1'b0;
         assign vc_retry[v]          = 1'b0;
+      end
+    end
+  end
+
+  // Misses of the chosen output in a row, per bank. A repeated nomination of a
+  // slot that has just been granted is no miss.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_miss
+    logic chosen_granted;
+
+    assign chosen_granted = (depart[b] & out_q[b]) != '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !port_on) begin
+        miss_cnt_q[b]   <= '0;
+        urgent_out_q[b] <= '0;
+      end else if (live[b]) begin
+        if (chosen_granted) begin
+          miss_cnt_q[b] <= '0;
+        end else if (!repeat_q[b] && miss_cnt_q[b] != MissWidth'(UrgentAfter)) begin
+          miss_cnt_q[b] <= miss_cnt_q[b] + 1'b1;
+          if (miss_cnt_q[b] == '0) urgent_out_q[b] <= out_q[b];
+        end
       end
     end
   end

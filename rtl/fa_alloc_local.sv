@@ -67,6 +67,7 @@ module fa_alloc_local
   logic [NumBanks-1:0]                nom_resp[NumPorts];
   logic [NumBanks-1:0][SlotWidth-1:0] nom_slot[NumPorts];
   logic [NumBanks-1:0][FlitWidth-1:0] nom_flit[NumPorts];
+  logic [NumBanks-1:0]                nom_urgent[NumPorts];
   logic                               ej_room;
   logic                               mq_room;
   logic                               open;
@@ -78,6 +79,7 @@ module fa_alloc_local
       assign nom_resp[i][b] = nom[i].resp[b];
       assign nom_slot[i][b] = nom[i].slot[b];
       assign nom_flit[i][b] = nom[i].flit[b];
+      assign nom_urgent[i][b] = nom[i].urgent[b];
     end
   end
 
@@ -91,31 +93,45 @@ module fa_alloc_local
   logic      [SlotWidth-1:0] last_slot;
 
   // Requests per pool and input. A response needs no room, because the
-  // management unit takes it on arrival.
+  // management unit takes it on arrival. While an urgent nomination asks, only
+  // urgent nominations take part.
+  port_vec_t                 plain      [NumVcs];
+  port_vec_t                 hot        [NumVcs];
   port_vec_t                 request    [NumVcs];
   vc_vec_t                   vc_request;
+  vc_vec_t                   vc_hot;
 
   for (genvar i = 0; i < NumPorts; i++) begin : g_request
     vc_vec_t asks;
+    vc_vec_t urgent_asks;
 
     always_comb begin
-      asks = '0;
+      asks        = '0;
+      urgent_asks = '0;
       for (int b = 0; b < NumBanks; b++) begin
-        logic fresh;
+        logic    fresh;
+        vc_vec_t bank_asks;
         fresh = named[i][b] && !(last_valid && last_input[i] && nom_slot[i][b] == last_slot);
-        asks[Vc0] = asks[Vc0] || (fresh && nom_pool[i][b] == VcWidth'(Vc0) && ej_room);
-        asks[Vc1] = asks[Vc1] || (fresh && nom_pool[i][b] == VcWidth'(Vc1) && ej_room);
-        asks[Vc2] = asks[Vc2] ||
-            (fresh && nom_pool[i][b] == VcWidth'(Vc2) && (nom_resp[i][b] || mq_room));
+        bank_asks[Vc0] = fresh && nom_pool[i][b] == VcWidth'(Vc0) && ej_room;
+        bank_asks[Vc1] = fresh && nom_pool[i][b] == VcWidth'(Vc1) && ej_room;
+        bank_asks[Vc2] = fresh && nom_pool[i][b] == VcWidth'(Vc2) && (nom_resp[i][b] || mq_room);
+        asks = asks | bank_asks;
+        urgent_asks = urgent_asks | (bank_asks & {NumVcs{nom_urgent[i][b]}});
       end
     end
 
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-      assign request[v][i] = open && asks[v];
+      assign plain[v][i] = open && asks[v];
+      assign hot[v][i]   = open && urgent_asks[v];
     end
   end
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc_request
+    assign vc_hot[v] = (hot[v] != '0);
+  end
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_request_set
+    assign request[v]    = (vc_hot != '0) ? hot[v] : plain[v];
     assign vc_request[v] = (request[v] != '0);
   end
 

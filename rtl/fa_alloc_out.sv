@@ -71,6 +71,7 @@ module fa_alloc_out
   logic      [NumBanks-1:0][  VcWidth-1:0] nom_vc       [NumPorts];
   logic      [NumBanks-1:0][SlotWidth-1:0] nom_slot     [NumPorts];
   logic      [NumBanks-1:0][FlitWidth-1:0] nom_flit     [NumPorts];
+  logic      [NumBanks-1:0]                nom_urgent   [NumPorts];
   port_vec_t                               vc2_wait;
   vc_vec_t                                 cred_avail;
   logic                                    cred_nonmark;
@@ -83,6 +84,7 @@ module fa_alloc_out
       assign nom_vc[i][b]   = nom[i].vc[b][PortId];
       assign nom_slot[i][b] = nom[i].slot[b];
       assign nom_flit[i][b] = nom[i].flit[b];
+      assign nom_urgent[i][b] = nom[i].urgent[b];
     end
 
     assign vc2_wait[i] = nom[i].vc2_wait[PortId];
@@ -100,19 +102,25 @@ module fa_alloc_out
   // verilator lint_on UNUSEDSIGNAL
   logic      [SlotWidth-1:0] last_slot;
 
-  // Requests per VC and input
+  // Requests per VC and input. While an urgent nomination asks, only urgent
+  // nominations take part.
+  port_vec_t                 plain      [NumVcs];
+  port_vec_t                 hot        [NumVcs];
   port_vec_t                 request    [NumVcs];
   vc_vec_t                   vc_request;
+  vc_vec_t                   vc_hot;
 
   for (genvar i = 0; i < NumPorts; i++) begin : g_request
     if (i == PortId) begin : g_uturn
       for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-        assign request[v][i] = 1'b0;
+        assign plain[v][i] = 1'b0;
+        assign hot[v][i]   = 1'b0;
       end
     end else begin : g_source
       logic    input_on;
       vc_vec_t room;
       vc_vec_t asks;
+      vc_vec_t urgent_asks;
 
       // A disable stops the grant at once, also of a nomination made before it
       if (i == PortLocal) begin : g_local_on
@@ -128,22 +136,32 @@ module fa_alloc_out
       end
 
       always_comb begin
-        asks = '0;
+        asks        = '0;
+        urgent_asks = '0;
         for (int b = 0; b < NumBanks; b++) begin
           for (int v = 0; v < NumVcs; v++) begin
-            asks[v] = asks[v] || (named[i][b] && nom_vc[i][b] == VcWidth'(v) &&
-                !(last_valid && last_input[i] && nom_slot[i][b] == last_slot));
+            logic fresh;
+            fresh = named[i][b] && nom_vc[i][b] == VcWidth'(v) &&
+                !(last_valid && last_input[i] && nom_slot[i][b] == last_slot);
+            asks[v] = asks[v] || fresh;
+            urgent_asks[v] = urgent_asks[v] || (fresh && nom_urgent[i][b]);
           end
         end
       end
 
       for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-        assign request[v][i] = open && input_on && asks[v] && room[v];
+        assign plain[v][i] = open && input_on && asks[v] && room[v];
+        assign hot[v][i]   = open && input_on && urgent_asks[v] && room[v];
       end
     end
   end
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_vc_request
+    assign vc_hot[v] = (hot[v] != '0);
+  end
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_request_set
+    assign request[v]    = (vc_hot != '0) ? hot[v] : plain[v];
     assign vc_request[v] = (request[v] != '0);
   end
 

@@ -46,6 +46,7 @@ module fa_input_slice
   assign nom.vc       = nom_local.vc;
   assign nom.pool     = nom_local.pool;
   assign nom.resp     = nom_local.resp;
+  assign nom.urgent   = nom_local.urgent;
   assign nom.flit     = nom_local.flit;
   assign nom.vc2_wait = nom_local.vc2_wait;
 

@@ -19,6 +19,7 @@ interface fa_nom_if #(
   logic [NumBanks-1:0][NumTorus-1:0][VcWidth-1:0]  vc;
   logic [NumBanks-1:0][ VcWidth-1:0]               pool;
   logic [NumBanks-1:0]                             resp;
+  logic [NumBanks-1:0]                             urgent;
 
   // Nominated flits from the slot memory read ports, and the pending branches
   // of the VC2 head before any room check. Driven by the input port.
@@ -31,7 +32,8 @@ interface fa_nom_if #(
       output branch,
       output vc,
       output pool,
-      output resp
+      output resp,
+      output urgent
   );
 
   modport mem(output flit, output vc2_wait);
@@ -44,6 +46,7 @@ interface fa_nom_if #(
       output vc,
       output pool,
       output resp,
+      output urgent,
       output flit,
       output vc2_wait
   );
@@ -55,6 +58,7 @@ interface fa_nom_if #(
       input vc,
       input pool,
       input resp,
+      input urgent,
       input flit,
       input vc2_wait
   );

@@ -37,7 +37,8 @@ module fa_alloc_in_chk
     // verilator lint_on UNUSEDSIGNAL
     input logic            [NumBanks-1:0]               valid_q,
     input logic                                         lead_q,
-    input logic            [NumPorts-1:0]               blocked_q
+    input logic            [NumPorts-1:0]               blocked_q,
+    input logic            [NumBanks-1:0]               urgent
 );
 
   localparam int unsigned Vc2Base = Vc2 * SlotsPerVc;
@@ -233,8 +234,9 @@ module fa_alloc_in_chk
   end
 
   // Bank order. When the first bank is granted an output that the other bank
-  // wanted, the nomination after the next one has the other bank first. The
-  // nomination in between was made before the outcome was known.
+  // wanted, the nomination after the next one has the other bank first, unless
+  // an urgent bank goes first then. The nomination in between was made before
+  // the outcome was known.
   logic swap;
 
   assign swap = nom.valid[lead_q] && ((slot.depart[lead_q] & blocked_q) != '0);
@@ -244,7 +246,13 @@ module fa_alloc_in_chk
       (blocked_q & ~nom_out[lead_q]) == '0 && (blocked_q & nom_out[!lead_q]) == '0);
 
   a_order_swap :
-  assert property (disable iff (!rst_n) swap ##1 port_on |=> lead_q == !$past(lead_q, 2));
+  assert property (disable iff (!rst_n)
+      swap ##1 (port_on && urgent == '0) |=> lead_q == !$past(lead_q, 2));
+
+  // An urgent bank goes first
+  a_urgent_first :
+  assert property (disable iff (!rst_n)
+      port_on && urgent != '0 && urgent != '1 |=> lead_q == $past(urgent[1]));
 
   // A bank is kept off an output that it has a candidate for, while the other
   // bank is granted there, for at most KeptBound such grants in a row

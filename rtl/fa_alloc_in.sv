@@ -232,6 +232,8 @@ module fa_alloc_in
   logic      [NumBanks-1:0]                urgent;
   port_vec_t                               bank_cand   [NumBanks];
 
+  // Only the bank that goes first keeps to its missed output
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_urgent
     assign urgent[b] = (miss_cnt_q[b] == MissWidth'(UrgentAfter)) &&
         ((cand_out[b] & urgent_out_q[b]) != '0);
@@ -251,7 +253,7 @@ module fa_alloc_in
   assign lead_bank  = (urgent == 2'b01) ? 1'b0 : (urgent == 2'b10) ? 1'b1 : first_q;
   assign lead_cand  = lead_bank ? bank_cand[1] : bank_cand[0];
   assign lead_mask  = lead_bank ? out_mask_q[1] : out_mask_q[0];
-  assign trail_cand = lead_bank ? bank_cand[0] : bank_cand[1];
+  assign trail_cand = lead_bank ? cand_out[0] : cand_out[1];
   assign trail_mask = lead_bank ? out_mask_q[0] : out_mask_q[1];
 
   for (genvar o = 0; o < NumPorts; o++) begin : g_order

@@ -25,7 +25,8 @@ module fa_alloc_local_chk
     input logic                                mq_push,
     input logic [FlitWidth-1:0]                mq_flit,
     input logic [   NumVcs-1:0]                vc_mask,
-    input logic [ NumPorts-1:0]                input_mask[  NumVcs]
+    input logic [ NumPorts-1:0]                input_mask[  NumVcs],
+    input logic [   NumVcs-1:0]                vc_hot
 );
 
   // As at a torus output, every input with a request held without a break is
@@ -185,7 +186,8 @@ module fa_alloc_local_chk
     ));
   end
 
-  // Progress of a request held without a break
+  // Progress of a request held without a break. Cycles in which urgent
+  // nominations take the output do not count.
   int unsigned wait_q[NumPorts][NumVcs];
 
   always_ff @(posedge clk) begin
@@ -193,7 +195,7 @@ module fa_alloc_local_chk
       for (int v = 0; v < NumVcs; v++) begin
         if (!rst_n || !eligible[i] || pool_of[i] != VcWidth'(v) || granted[i]) begin
           wait_q[i][v] <= 0;
-        end else begin
+        end else if (vc_hot == '0) begin
           wait_q[i][v] <= wait_q[i][v] + 1;
         end
       end
@@ -229,5 +231,6 @@ bind fa_alloc_local fa_alloc_local_chk #(
     .mq_push   (mq.push_valid),
     .mq_flit   (mq.push_flit),
     .vc_mask   (vc_mask),
-    .input_mask(input_mask)
+    .input_mask(input_mask),
+    .vc_hot    (vc_hot)
 );

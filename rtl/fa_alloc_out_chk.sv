@@ -28,7 +28,8 @@ module fa_alloc_out_chk
     input logic [FlitWidth-1:0]                send_flit,
     input logic                                enter_wait,
     input logic [   NumVcs-1:0]                vc_mask,
-    input logic [ NumPorts-1:0]                input_mask  [  NumVcs]
+    input logic [ NumPorts-1:0]                input_mask  [  NumVcs],
+    input logic [   NumVcs-1:0]                vc_hot
 );
 
   localparam int unsigned Straight = int'(opposite_port(PortWidth'(PortId)));
@@ -194,7 +195,8 @@ module fa_alloc_out_chk
     ));
   end
 
-  // Progress of a request held without a break
+  // Progress of a request held without a break. Cycles in which urgent
+  // nominations take the output do not count.
   int unsigned wait_q[NumPorts][NumVcs];
 
   always_ff @(posedge clk) begin
@@ -202,7 +204,7 @@ module fa_alloc_out_chk
       for (int v = 0; v < NumVcs; v++) begin
         if (!rst_n || !eligible[i] || vc_of[i] != VcWidth'(v) || granted[i]) begin
           wait_q[i][v] <= 0;
-        end else begin
+        end else if (vc_hot == '0) begin
           wait_q[i][v] <= wait_q[i][v] + 1;
         end
       end
@@ -241,5 +243,6 @@ bind fa_alloc_out fa_alloc_out_chk #(
     .send_flit   (out.send_flit),
     .enter_wait  (out.enter_wait),
     .vc_mask     (vc_mask),
-    .input_mask  (input_mask)
+    .input_mask  (input_mask),
+    .vc_hot      (vc_hot)
 );

@@ -312,6 +312,17 @@ input with one candidate then asked only every other cycle, and two inputs
 asking in every cycle could lock the output's round robin into a pattern that
 never reached it (P6).
 
+The round robins of the two stages can still fall into a schedule that
+repeats every few cycles and always serves another request of an output in
+the cycles in which one slot asks. The formal progress search found such
+schedules on the stages, and one kept a slot of the east input waiting for
+more than 30,000 cycles in ``router.disable_after_nomination``. Each bank
+therefore counts the misses of its chosen output in a row. After eight, the
+bank is urgent while that output still has a candidate. It goes first, keeps
+to that output, and marks its nomination urgent, and an output stage that sees
+an urgent nomination chooses among urgent nominations only. The slot then asks
+in every cycle and takes its turn among at most the other urgent inputs.
+
 A nominated branch keeps counting as waiting for its output channel until the
 output stage grants it, because its pending bit clears only on the grant. The
 flush unit therefore sees a nominated spike exactly like any other waiting

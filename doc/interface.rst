@@ -556,25 +556,25 @@ see the outcome in the cycle of the grant and shows what the delay costs.
      - 80.0%
    * - Two banks, P6 and P7
      - 1
-     - 90.4%
-     - 85.8%
-     - 95.4%
-     - 94.9%
-     - 98.9%
+     - 89.3%
+     - 88.4%
+     - 96.0%
+     - 96.5%
+     - 97.1%
    * - Two banks, P6 and P7
      - 2
-     - 90.0%
-     - 87.0%
-     - 95.9%
-     - 96.5%
+     - 89.4%
+     - 86.8%
      - 96.3%
+     - 94.2%
+     - 97.5%
    * - Two banks, P6 and P7
      - 3
-     - 87.4%
-     - 89.5%
-     - 95.6%
-     - 94.2%
-     - 98.2%
+     - 89.4%
+     - 85.9%
+     - 95.1%
+     - 98.6%
+     - 95.0%
 
 An earlier run of the model left the second bank's nomination record
 uninitialised in the one-nomination form, and a stale slot number from it was
@@ -616,6 +616,12 @@ The shipped rules, which the RTL follows, are:
   granted there or is no longer a candidate. A nomination of the slot that its
   chosen output grants in the same cycle is ignored there, and its miss moves
   no pointer.
+* A bank whose nominations have missed their chosen output eight times in a
+  row (a repeated nomination of a just-granted slot does not count) is urgent
+  while the output of its first miss still has a candidate. An urgent bank
+  goes first, keeps to that output, and marks its nomination urgent. While an
+  urgent nomination asks an output, the output stage chooses among urgent
+  nominations only. A grant of the chosen output ends the urgency.
 * The slot leaves on every output that granted it in that cycle, and it is
   freed with its last branch. Slots of one VC freed in one cycle return their
   credits one per cycle.

@@ -16,6 +16,7 @@ enum { EAST, WEST, NORTH, SOUTH, LOCAL, PORTS };
 #define EJECT_DEPTH 4
 #define WARMUP 500
 #define TARGET 75.0
+#define URGENT_AFTER 8
 
 static long window = 2500;
 static int single_flow;
@@ -52,6 +53,7 @@ struct nomination {
     int output;
     int vc;
     int repeat;
+    int urgent;
     unsigned outputs;
     int first;
     unsigned blocked;
@@ -66,6 +68,8 @@ struct input {
     int arrival_vc;
     int arrival_out;
     int first_bank;
+    int misses[MAX_BANKS];
+    unsigned urgent_output[MAX_BANKS];
     int output_pointer[MAX_BANKS];
     /* The review rules keep a VC pointer per output and a slot pointer per
      * output and VC, the earlier forms one slot pointer per output (VC 0) */
@@ -185,20 +189,26 @@ static void output_stage(struct sim *sim, struct grant grants[PORTS])
                     continue;
                 vc = sim->in[i].slot[nom->slot].out_vc[o];
                 if (has_room(out, o, vc)) {
-                    request[vc][i] = 1;
+                    request[vc][i] = nom->urgent ? 2 : 1;
                     bank_at[i] = bank;
                 }
             }
         }
 
         out->last_input = -1;
+        /* While an urgent nomination asks, only urgent nominations take part */
+        int hot = 0;
+
+        for (int v = 0; v < VCS; v++)
+            for (int i = 0; i < PORTS; i++)
+                hot |= request[v][i] == 2;
         for (int k = 0; k < VCS && grants[o].input < 0; k++) {
             int vc = (out->vc_pointer + k) % VCS;
 
             for (int m = 0; m < PORTS; m++) {
                 int i = (out->input_pointer[vc] + m) % PORTS;
 
-                if (!request[vc][i])
+                if (!request[vc][i] || (hot && request[vc][i] != 2))
                     continue;
                 grants[o].input = i;
                 grants[o].bank = bank_at[i];
@@ -219,6 +229,26 @@ static void input_stage(struct sim *sim, long cycle, struct nomination next[PORT
         struct input *in = &sim->in[i];
         unsigned taken = 0;
         int first = sim->form->review ? in->first_bank : 0;
+        int urgent[MAX_BANKS] = {0, 0};
+
+        /* A bank whose nominations missed eight times in a row goes first and
+         * keeps to the output it missed, while that output has a candidate */
+        if (sim->form->review && sim->form->banks == 2) {
+            for (int b = 0; b < 2; b++) {
+                if (in->misses[b] < URGENT_AFTER)
+                    continue;
+                for (int s = 0; s < SLOTS; s++) {
+                    const struct slot *slot = &in->slot[s];
+                    int o = __builtin_ctz(in->urgent_output[b]);
+
+                    if (slot->busy && slot->routed <= cycle && bank_of(sim, s) == b &&
+                        (slot->pending & in->urgent_output[b]) && has_room(&sim->out[o], o, slot->out_vc[o]))
+                        urgent[b] = 1;
+                }
+            }
+            if (urgent[0] != urgent[1])
+                first = urgent[1];
+        }
 
         for (int order = 0; order < sim->form->banks; order++) {
             int bank = sim->form->banks == 2 ? (first + order) % 2 : 0;
@@ -230,6 +260,7 @@ static void input_stage(struct sim *sim, long cycle, struct nomination next[PORT
             int chosen_slot = -1;
 
             next[i][bank].valid = 0;
+            next[i][bank].urgent = urgent[bank];
             next[i][bank].first = order == 0;
             next[i][bank].blocked = 0;
             for (int s = 0; s < SLOTS; s++) {
@@ -251,6 +282,12 @@ static void input_stage(struct sim *sim, long cycle, struct nomination next[PORT
             }
             if (order == 1 && next[i][first].valid)
                 next[i][first].blocked = wanted & taken;
+            if (order == 0 && next[i][bank].urgent) {
+                any &= in->urgent_output[bank];
+                for (int s = 0; s < SLOTS; s++)
+                    if (!(offer[s] & in->urgent_output[bank]))
+                        offer[s] = 0;
+            }
             if (!any)
                 continue;
 
@@ -329,6 +366,15 @@ static void apply_grants(struct sim *sim, const struct grant grants[PORTS], unsi
             for (int o = 0; o < PORTS; o++)
                 if (grants[o].input == i && grants[o].bank == bank)
                     sent |= 1u << o;
+            if (sim->form->review) {
+                if (sent & (1u << nom->output)) {
+                    in->misses[bank] = 0;
+                } else if (!nom->repeat && in->misses[bank] < URGENT_AFTER) {
+                    if (!in->misses[bank])
+                        in->urgent_output[bank] = 1u << nom->output;
+                    in->misses[bank]++;
+                }
+            }
             /* A miss holds the VC and slot pointers on the missed slot until
              * the output grants it (the VC2 head has no slot pointer) */
             if (sim->form->review && nom->vc < 2) {

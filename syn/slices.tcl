@@ -30,13 +30,8 @@ if {[llength $nom_regs] == 0} {
 }
 report_checks -path_delay max -from $nom_regs -format full -digits 3
 
-# Worst path ending in each block
-foreach block {g_input g_output u_local_slice u_flush_unit u_mgmt} {
-  set pins [get_pins -hierarchical -quiet "${block}*/D"]
-  if {[llength $pins] == 0} {
-    puts "block $block: no register endpoints"
-    continue
-  }
-  puts "==== worst path into $block"
-  report_checks -path_delay max -to $pins -format end -digits 3
-}
+# The worst path overall, and the ten worst endpoints
+puts "==== worst path"
+report_checks -path_delay max -format full -digits 3
+puts "==== worst endpoints"
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end -digits 3

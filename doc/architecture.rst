@@ -315,8 +315,10 @@ never reached it (P6).
 The round robins of the two stages can still fall into a schedule that
 repeats every few cycles and always serves another request of an output in
 the cycles in which one slot asks. The formal progress search found such
-schedules on the stages, and one kept a slot of the east input waiting for
-more than 30,000 cycles in ``router.disable_after_nomination``. Each bank
+schedules on the stages, and without the rule below the east input of
+``router.disable_after_nomination`` (seed 1) did not drain in 30,000 cycles
+under full traffic from the other inputs. With it, it drains in every phase of
+seeds 1 to 5. Each bank
 therefore counts the misses of its chosen output in a row. After eight, the
 bank is urgent while that output still has a candidate. It goes first, keeps
 to that output, and marks its nomination urgent, and an output stage that sees

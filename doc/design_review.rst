@@ -251,7 +251,7 @@ input stage in cycle 1 and an output stage in cycle 2, the flits are kept in
 register-file macros, and the router is built from slices. The changed plan was
 reviewed twice by reviewers who had no part in it, the second time against the
 architecture as written here, before the RTL. Rows P1 to P5 come from the
-first review, P6 to P9 from the second.
+first review, P6 to P9 from the second, and P10 from the tests of the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -351,6 +351,26 @@ first review, P6 to P9 from the second.
      - The return counter holds a whole pool, and the documents say so.
      - ``router.disable_after_nomination``, ``torus.reset_in_flight``, the
        credit conservation assertion of ``fa_input_port_chk``
+   * - P10
+     - Found after the RTL, by the allocator testbench, the progress search of
+       ``make formal`` and ``router.disable_after_nomination``. The round
+       robins of the input and output stages fall into schedules of two or
+       three cycles that always serve another request in the cycles in which
+       one slot asks: a shared slot pointer that skipped the slots of a VC
+       whenever that VC had no room, a missed slot that came round only every
+       other cycle, and an output that served its other inputs in the cycles
+       the slot asked. One input did not drain in 30,000 cycles under full
+       traffic from the other inputs, while the input itself was served.
+     - Starvation
+     - VC and slot pointers per output and VC, a missed slot held by its
+       pointers until it is granted, and a bank whose nominations miss eight
+       times in a row turns urgent: it goes first, keeps to the missed output,
+       and the output stages serve urgent nominations first.
+     - ``mc_alloc.eligibility`` (seeds 1 and 2, and 3 to 8 by hand),
+       ``mc_alloc.starvation_case``, ``mc_alloc.bank_order``,
+       ``router.disable_after_nomination``, the progress assertions of the
+       allocator checkers. ``formal-progress`` is not closed (see "Formal
+       proofs")
 
 Formal proofs
 -------------

@@ -70,7 +70,7 @@ module fa_alloc_local
   logic [NumBanks-1:0]                nom_urgent[NumPorts];
   logic                               ej_room;
   logic                               mq_room;
-  logic                               open;
+  logic                               tok_free;
 
   for (genvar i = 0; i < NumPorts; i++) begin : g_nom
     for (genvar b = 0; b < NumBanks; b++) begin : g_bank
@@ -85,7 +85,7 @@ module fa_alloc_local
 
   assign ej_room = ej.room;
   assign mq_room = mq.room;
-  assign open    = !tok.valid[PortLocal];
+  assign tok_free = !tok.valid[PortLocal];
 
   // Last grant
   logic                      last_valid;
@@ -121,8 +121,8 @@ module fa_alloc_local
     end
 
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-      assign plain[v][i] = open && asks[v];
-      assign hot[v][i]   = open && urgent_asks[v];
+      assign plain[v][i] = asks[v];
+      assign hot[v][i]   = urgent_asks[v];
     end
   end
 
@@ -138,12 +138,16 @@ module fa_alloc_local
   // Pool and input arbiters, side by side
   vc_vec_t   vc_mask;
   port_vec_t input_mask [NumVcs];
+  vc_vec_t   vc_pick;
   vc_vec_t   vc_grant;
   port_vec_t input_grant[NumVcs];
   port_vec_t granted;
   logic      any_grant;
 
-  assign vc_grant = vc_vec_t'(rr_grant(port_vec_t'(vc_request), port_vec_t'(vc_mask)));
+  // A release marker takes the output. It is applied after the arbiters,
+  // because the flush unit decides it late in the cycle.
+  assign vc_pick  = vc_vec_t'(rr_grant(port_vec_t'(vc_request), port_vec_t'(vc_mask)));
+  assign vc_grant = vc_pick & {NumVcs{tok_free}};
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_input_arbiter
     assign input_grant[v] = rr_grant(request[v], input_mask[v]);
@@ -156,7 +160,7 @@ module fa_alloc_local
     end
   end
 
-  assign any_grant = (vc_request != '0);
+  assign any_grant = (vc_request != '0) && tok_free;
 
   // Column: ten sources, one-hot select
   logic [FlitWidth-1:0] push_flit;

@@ -76,7 +76,8 @@ module fa_alloc_out
   vc_vec_t                                 cred_avail;
   logic                                    cred_nonmark;
   logic                                    mark_last;
-  logic                                    open;
+  logic                                    port_on;
+  logic                                    tok_free;
 
   for (genvar i = 0; i < NumPorts; i++) begin : g_nom
     for (genvar b = 0; b < NumBanks; b++) begin : g_bank
@@ -93,7 +94,8 @@ module fa_alloc_out
   assign cred_avail   = out.cred_avail;
   assign cred_nonmark = out.cred_nonmark;
   assign mark_last    = out.mark_last;
-  assign open         = cfg.port_en[PortId] && !tok.valid[PortId];
+  assign port_on      = cfg.port_en[PortId];
+  assign tok_free     = !tok.valid[PortId];
 
   // Last grant. Our own input never asks, so its bit of last_input is never read.
   logic                      last_valid;
@@ -150,8 +152,8 @@ module fa_alloc_out
       end
 
       for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-        assign plain[v][i] = open && input_on && asks[v] && room[v];
-        assign hot[v][i]   = open && input_on && urgent_asks[v] && room[v];
+        assign plain[v][i] = port_on && input_on && asks[v] && room[v];
+        assign hot[v][i]   = port_on && input_on && urgent_asks[v] && room[v];
       end
     end
   end
@@ -168,12 +170,16 @@ module fa_alloc_out
   // VC and input arbiters, side by side
   vc_vec_t   vc_mask;
   port_vec_t input_mask [NumVcs];
+  vc_vec_t   vc_pick;
   vc_vec_t   vc_grant;
   port_vec_t input_grant[NumVcs];
   port_vec_t granted;
   logic      any_grant;
 
-  assign vc_grant = vc_vec_t'(rr_grant(port_vec_t'(vc_request), port_vec_t'(vc_mask)));
+  // A ready token takes the output. It is applied after the arbiters, because
+  // the flush unit decides it late in the cycle.
+  assign vc_pick  = vc_vec_t'(rr_grant(port_vec_t'(vc_request), port_vec_t'(vc_mask)));
+  assign vc_grant = vc_pick & {NumVcs{tok_free}};
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_input_arbiter
     assign input_grant[v] = rr_grant(request[v], input_mask[v]);
@@ -186,7 +192,7 @@ module fa_alloc_out
     end
   end
 
-  assign any_grant = (vc_request != '0);
+  assign any_grant = (vc_request != '0) && tok_free;
 
   // Column: ten sources, one-hot select
   logic [FlitWidth-1:0] send_flit;

@@ -209,6 +209,27 @@ are ``bench.test`` as listed in ``dv/tests.list``.
        broken rule is not run. ``router.vc2_response_queue_full`` shows that
        a response is taken at the local output while the responder queue is
        full and requests wait in their input.
+
+       Deliberate test bugs on a copy of the tree show what these three tests
+       catch (patches in ``dv/mutants/probes``, seed 1, and seed 2 for a bug
+       that seed 1 missed). A responder that puts an arriving read ahead of
+       a write still in its queue, and holds a lone write at the head until
+       the next request so that this happens in every sequence, fails all
+       three tests at seed 1 with a read that misses the master's last
+       write. A responder that swaps two queued reads is caught by none of
+       them at either seed. A copy with a monitor and no fault saw such a
+       pair 6 times in ``mgmt.multi_master_1credit`` and 12 times in
+       ``mgmt.multi_master_8credit`` at seed 1, but a tile has one read in
+       flight, so the two reads come from different tiles and each answer
+       still carries its own tag and address. The swap changes only timing,
+       which the order rule allows. The same monitor never saw a read arrive
+       while a write waited behind another request, so the read that
+       overtakes a write needs the held write to fire at all. A requester
+       that gives a new read a tag still held by a timed-out read is caught
+       by none of the three at either seed, because no read times out in
+       them (none did in the monitored seed-1 runs) and no tag is held.
+       ``mgmt.late_response`` catches it at seed 1 with the assertion
+       ``a_tag_not_held`` of ``fa_mgmt_chk``.
    * - S12
      - A router is reset while spikes and credits are on all four of its links
        in both directions. The specification said what the router loses, but

@@ -247,8 +247,14 @@ the suite, and `make ci` lists it without counting it.
   spike reaches it while its far end is held, but this has not been
   confirmed, and a VC1 credit lost in the rejoin has not been ruled out. The
   seed-3 runs of both tests are in the test list as known failures.
-- The new checks of `mgmt.multi_master_*` and `mgmt.write_read_order` have not
-  been run against a planted fault.
+- `mgmt.multi_master_*` and `mgmt.write_read_order` catch a read that
+  overtakes the same master's earlier write only when that write is still in
+  the responder queue as the read arrives, which did not happen in their
+  seed-1 runs without a fault. The deliberate test bug that showed the
+  checks work had to hold the write at the head as well. None of the three
+  tests lets a read time out, so a new read given a tag still held by a
+  timed-out read is caught only by `mgmt.late_response`. Design review row
+  S11 gives the runs.
 - `make ci` takes longer than the half-hour aim. One run of `.ci/run` on a
   clean clone with an empty `HOME` took 51 minutes on this 8-core machine
   while two unit layouts ran beside it: about 20 minutes for lint, elab, the

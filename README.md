@@ -248,13 +248,13 @@ the suite, and `make ci` lists it without counting it.
   confirmed, and a VC1 credit lost in the rejoin has not been ruled out. The
   seed-3 runs of both tests are in the test list as known failures.
 - `mgmt.multi_master_*` and `mgmt.write_read_order` catch a read that
-  overtakes the same master's earlier write only when that write is still in
-  the responder queue as the read arrives, which did not happen in their
-  seed-1 runs without a fault. The deliberate test bug that showed the
+  overtakes the same master's earlier write only if that write still waits
+  behind another request when the read arrives, which did not happen in
+  their seed-1 runs without a fault. The deliberate test bug that showed the
   checks work had to hold the write at the head as well. None of the three
-  tests lets a read time out, so a new read given a tag still held by a
-  timed-out read is caught only by `mgmt.late_response`. Design review row
-  S11 gives the runs.
+  tests lets a read time out, so they miss a new read given a tag still held
+  by a timed-out read (`mgmt.late_response` catches it). The design review
+  (row S11) gives the runs.
 - `make ci` takes longer than the half-hour aim. One run of `.ci/run` on a
   clean clone with an empty `HOME` took 51 minutes on this 8-core machine
   while two unit layouts ran beside it: about 20 minutes for lint, elab, the

@@ -539,7 +539,8 @@ Register map
    * - 0x000
      - ``ID``
      - RO
-     - 0x46410100 (block ID and version 1.0)
+     - 0x46410180: [31:16] block ID 0x4641, [15:8] major version, [7] set in a
+       pre-release, [6:0] minor version. This is version 1.0, a pre-release
    * - 0x001
      - ``CTRL``
      - RW

@@ -151,7 +151,7 @@ package fa_pkg;
   localparam logic [RegAddrWidth-1:0] RegErrCountBase = 12'h020;
   localparam logic [RegAddrWidth-1:0] RegTableBase = 12'h400;
 
-  localparam logic [DataWidth-1:0] BlockId = 32'h4641_0100;
+  localparam logic [DataWidth-1:0] BlockId = 32'h4641_0180;
 
   // Port helpers
   function automatic logic [PortWidth-1:0] opposite_port(input logic [PortWidth-1:0] port);

@@ -50,7 +50,7 @@
 #define FA_TABLE_OFFSET(tree)   (FA_TABLE_OFFSET_BASE + ((uint32_t)(tree) & ~3u))
 
 /* ID */
-#define FA_ID_VALUE             0x46410100u
+#define FA_ID_VALUE             0x46410180u
 
 /* CTRL */
 #define FA_CTRL_ENABLE          0x00000001u

@@ -37,7 +37,7 @@ package fa_tb_pkg;
   localparam int RegErrStatus = 'h010;
   localparam int RegErrCount = 'h020;
   localparam int RegTable = 'h400;
-  localparam logic [31:0] IdValue = 32'h4641_0100;
+  localparam logic [31:0] IdValue = 32'h4641_0180;
 
   // Error classes
   localparam int ErrTurn = 0;

@@ -7,7 +7,9 @@ it to every output the entry names, and tells the local core when all spikes
 of a timestep have arrived. One instance sits in every tile, and the same
 netlist serves every position of tori from 1x1 to 256x256.
 
-This is version 1.0 of the router. Its `ID` register reads `0x46410100`.
+This is version 1.0 of the router, a pre-release. A release passes `make pnr`,
+and the unit layouts of this version do not meet their budgets (see known
+issues). Its `ID` register reads `0x46410180`.
 
 ```
              north link            south link

@@ -75,6 +75,17 @@ through `.ci/run`, which installs the Debian packages it needs. The tools
 needed are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
 yices, eqy, ccache, gcc and GNU make.
 
+`make ci` takes its job count from `nproc`, so it uses the cores it is given,
+including a `taskset` mask. The bench builds share one pool of make jobs, the
+tests run side by side, and the mutation rows run under one make whose job
+slots their rebuilds share. One run of `.ci/run` on a fresh clone with an
+empty `HOME`, held to two cores with `taskset -c 0,1`, took 73 minutes
+(4,389 s) and ended with `104 passed, 0 failed` and the known progress proof.
+Other jobs kept the 8-core machine at a load average of about 5 to 20 during
+that run. The bench builds took 20 minutes, the tests 5, `make formal` 2.5 and
+`make mutants` 46, and lint, elaboration and the coverage report together
+took under a minute.
+
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build with its checkers |
@@ -214,8 +225,10 @@ the suite, and `make ci` lists it without counting it.
   VC2 traffic in these tests.
 - The new checks of `mgmt.multi_master_*` and `mgmt.write_read_order` have not
   been run against a planted fault.
-- `make ci` takes longer than the half-hour aim. One run of `.ci/run` on a
-  clean clone with an empty `HOME` took 51 minutes on this 8-core machine
-  while two unit layouts ran beside it: about 20 minutes for lint, elab, the
-  bench builds, the tests and coverage, 8 minutes for `make formal` (the
-  progress proof runs to its limit) and 22 minutes for `make mutants`.
+- A mutation row whose fault changes the number of Verilator's DFG
+  temporaries recompiles its whole bench, because the temporaries are
+  renumbered in the class header and the precompiled header changes with it.
+  In the two-core run above this held for 9 of the 27 simulated rows (M01,
+  M07, M08, M14, M17, M18, M19, M23, M27), and the four router rows among them
+  took 13 to 15 minutes each while other rows built beside them. The other
+  rows recompiled 1 to 12 generated files.

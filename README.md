@@ -86,7 +86,11 @@ empty `HOME`, held to two cores with `taskset -c 0,1`, took 73 minutes
 Other jobs kept the 8-core machine at a load average of about 5 to 20 during
 that run. The bench builds took 20 minutes, the tests 5, `make formal` 2.5 and
 `make mutants` 46, and lint, elaboration and the coverage report together
-took under a minute.
+took under a minute. That run was of the tree before the VC2 tests of reset in flight and
+of contention were added. Those seven tests (two of them seed runs listed as
+known failures) took 1,192 s of test time on one core each in a later run of
+`.ci/run` held to six cores with `taskset -c 2-7`, so on two cores they add
+about ten minutes to the 73, which has not been measured.
 
 | Target | What it does |
 |---|---|
@@ -219,9 +223,15 @@ the suite, and `make ci` lists it without counting it.
   finished a run on this tree.
 - The minimum input delay of the unit layouts is an estimate of the launching
   clock tree (120 ps), not a figure taken from a layout of the full router.
-- The flush models `flush_msgs` and `flush_pipe` ran past the 300 s limit of
-  `make model` on a heavily loaded machine. They have not been timed again on a
-  quiet one. The VC2 model covers rings of 2 and 3 with one credit per link
+- The flush models `flush_msgs` and `flush_pipe` run past the 300 s limit of
+  `make model` on a loaded machine. In the last run, pinned to two cores with
+  `taskset -c 6,7` and timed with `/usr/bin/time` while other builds kept the
+  8-core machine at a load average of 13 to 16, `flush_msgs` stopped at its
+  limit after 398 s and `flush_pipe` after 312 s (counting generation and
+  compilation), the two VC2 models passed and the five negative variants
+  failed with their expected errors, in 15 min 47 s in all. The run script does not record how many states a model had
+  reached when it was stopped, and no quiet machine was available to time
+  them again. The VC2 model covers rings of 2 and 3 with one credit per link
   (two on the ring of 2), and treats a disable and enable of a ring as one step
   with VC2 empty.
 - Remote writes are posted. Software must keep the outstanding-request rule of

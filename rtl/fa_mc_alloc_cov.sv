@@ -10,8 +10,11 @@ module fa_mc_alloc_cov
     input logic [ NumPorts-1:0] depart   [NumPorts],
     // verilator lint_off UNUSEDSIGNAL
     // The local output has no link VC
-    input logic [  VcWidth-1:0] xbar_vc  [NumPorts]
+    input logic [  VcWidth-1:0] xbar_vc  [NumPorts],
     // verilator lint_on UNUSEDSIGNAL
+    input logic [   NumVcs-1:0] has_branch[NumPorts][NumPorts],
+    input logic [ NumPorts-1:0] vc2_resp,
+    input logic                 mq_room
 );
 
   default clocking cb @(posedge clk);
@@ -93,15 +96,55 @@ module fa_mc_alloc_cov
   `FA_COVER(c_path_local_local_vc0, path[PortLocal][PortLocal][Vc0])
   `FA_COVER(c_path_local_local_vc2, path[PortLocal][PortLocal][Vc2])
 
+  // VC2 contention: heads of two inputs for one output in one cycle, a head
+  // waiting to enter a ring while a straight head leaves on its output, and a
+  // response taken while the responder queue is full
+  logic [NumTorus-1:0] vc2_pair;
+  logic [NumTorus-1:0] vc2_wait_straight;
+  logic                vc2_resp_full;
+
+  for (genvar o = 0; o < NumTorus; o++) begin : g_vc2
+    localparam int unsigned Straight = int'(opposite_port(PortWidth'(o)));
+
+    logic [NumPorts-1:0] heads;
+    logic [NumPorts-1:0] entering;
+
+    for (genvar i = 0; i < NumPorts; i++) begin : g_in
+      assign heads[i] = has_branch[i][o][Vc2];
+      if (mgmt_continues(PortWidth'(i), PortWidth'(o))) begin : g_straight
+        assign entering[i] = 1'b0;
+      end else begin : g_enter
+        assign entering[i] = has_branch[i][o][Vc2];
+      end
+    end
+
+    assign vc2_pair[o] = !$onehot0(heads);
+    assign vc2_wait_straight[o] = (entering != '0) && path[Straight][o][Vc2];
+  end
+
+  always_comb begin
+    vc2_resp_full = 1'b0;
+    for (int i = 0; i < NumPorts; i++) begin
+      vc2_resp_full |= path[i][PortLocal][Vc2] && vc2_resp[i] && !mq_room;
+    end
+  end
+
+  `FA_COVER(c_vc2_two_heads, vc2_pair != '0)
+  `FA_COVER(c_vc2_wait_while_straight, vc2_wait_straight != '0)
+  `FA_COVER(c_vc2_response_queue_full, vc2_resp_full)
+
   `undef FA_COVER
 
 endmodule
 
 bind fa_mc_alloc fa_mc_alloc_cov u_mc_alloc_cov (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .sel_valid(sel_valid),
-    .sel_slot (sel_slot),
-    .depart   (depart),
-    .xbar_vc  (xbar_vc)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .sel_valid (sel_valid),
+    .sel_slot  (sel_slot),
+    .depart    (depart),
+    .xbar_vc   (xbar_vc),
+    .has_branch(has_branch),
+    .vc2_resp  (vc2_resp),
+    .mq_room   (mq_room)
 );

@@ -179,16 +179,14 @@ the suite, and `make ci` lists it without counting it.
   its data at the end of a run. The line and branch figures come from the
   single-router and unit benches, and the cover points from the single-router
   bench.
-- The VC2 cover points were each hit by a single directed flit without
-  contention. `router.vc2_same_cycle` (VC2 heads of two and three inputs for
-  one output in one cycle), `router.vc2_mark_contention` (an entering head
-  waits for the mark handoff while a straight head takes the mark on the same
-  output) and `router.vc2_response_queue_full` (a response reaches the local
-  output while the responder queue is full) now make three contention
-  situations on purpose and check them against the specification, but the
-  cover modules have no points for them yet, and `make coverage` has not been
-  run with these tests. The bubble returned to the dateline output in
-  `router.vc2_mark` comes from the peer model, not from a downstream router.
+- The cover points `c_vc2_two_heads`, `c_vc2_wait_while_straight` and
+  `c_vc2_response_queue_full` of the allocator's cover module were hit 140,
+  22 and 4 times by `router.vc2_same_cycle`, `router.vc2_mark_contention` and
+  `router.vc2_response_queue_full` in one run of those three tests on a
+  coverage build, but a whole `make coverage` has not been run with them, so
+  the cover point figure above (115 of 115) is from the run before they were
+  added. The bubble returned to the dateline output in `router.vc2_mark` comes
+  from the peer model, not from a downstream router.
 - The allocation cycle does not fit 2.5 ns when the units keep their
   boundaries, so no unit layout meets its budget. With the unit hierarchy
   kept, the synthesized router has a worst setup slack of -465 ps at the slow

@@ -8,6 +8,9 @@ interface fa_out_if;
   logic                 cred_nonmark;
   logic                 mark_last;
 
+  // Room for an entering flit as the input stages see it
+  logic                 nonmark_hint;
+
   // A VC2 flit waits to enter the ring here, driven by the output stage
   logic                 enter_wait;
 
@@ -20,6 +23,7 @@ interface fa_out_if;
       output cred_avail,
       output cred_nonmark,
       output mark_last,
+      output nonmark_hint,
       input enter_wait,
       input send_valid,
       input send_vc,
@@ -37,9 +41,9 @@ interface fa_out_if;
   );
 
   // An output slice shows its credit state
-  modport slice(output cred_avail, output cred_nonmark, output mark_last);
+  modport slice(output cred_avail, output cred_nonmark, output mark_last, output nonmark_hint);
 
   // Room as the input stages and the flush unit see it
-  modport hint(input cred_avail, input cred_nonmark);
+  modport hint(input cred_avail, input nonmark_hint);
   modport flush(input cred_avail);
 endinterface

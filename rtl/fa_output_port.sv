@@ -49,6 +49,7 @@ module fa_output_port
   logic                                           serving;
   logic                                           serve;
   logic                                           ask;
+  logic                                           ack_due;
   logic                                           release_mark;
   logic                                           ask_req_q;
   logic                                           link_ack;
@@ -71,6 +72,12 @@ module fa_output_port
   assign out.cred_nonmark = (count[Vc2] != '0) &&
       !((mark || serving_q) && count[Vc2] == CreditWidth'(1));
   assign out.mark_last = mark && count[Vc2] == CreditWidth'(1);
+
+  // The input stages nominate from this a cycle ahead of the grant. In a ring of
+  // 2 the other output's request can arrive in the cycle after our release and
+  // promise the freed credit again, so the hint counts the released mark from
+  // the acknowledgement on. Without it the mark passes to and fro for ever.
+  assign out.nonmark_hint = out.cred_nonmark || (ack_due && !serving_q);
 
   // Link register source
   always_comb begin
@@ -115,8 +122,8 @@ module fa_output_port
   // joined by a bubble or reused to serve meanwhile (stale), the acknowledgement
   // must not drop it, because in a ring of 2 the mark can come back to us.
   assign ask = up_live && out.enter_wait && out.mark_last && !asking_q && !serving && !take_mark;
-  assign release_mark = up_live && up.mark_ack && asking_q && !stale_q && !take_mark &&
-      !give_mark && !serve;
+  assign ack_due = up_live && up.mark_ack && asking_q && !stale_q;
+  assign release_mark = ack_due && !take_mark && !give_mark && !serve;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -32,8 +32,15 @@ module fa_output_port_chk
     input logic                                    stale,
     input logic                                    serving,
     input logic                                    serve,
-    input logic                                    ask
+    input logic                                    ask,
+    input logic                                    release_mark,
+    input logic                                    enter_wait,
+    input logic                                    cred_nonmark,
+    input logic                                    nonmark_hint
 );
+
+  // Mark handbacks in a row while a VC2 flit waits to enter
+  localparam int unsigned HandbackBound = 16;
 
   logic               live;
   logic [VcWidth-1:0] used_vc;
@@ -121,6 +128,43 @@ module fa_output_port_chk
       live && up_live && up_ack && asking && stale && mark &&
       !((token || send_valid) && used_vc == VcWidth'(Vc2) && count[Vc2] == 1) |=> mark);
 
+  // The hint adds only the mark that a due acknowledgement releases
+  a_hint_covers :
+  assert property (@(posedge clk) disable iff (!rst_n) cred_nonmark |-> nonmark_hint);
+
+  a_hint_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nonmark_hint && !cred_nonmark |-> up_live && up_ack && asking && !stale && !serving && mark);
+
+  // A mark released for a waiting flit and given back to downstream in the next
+  // cycle, before any VC2 flit has left, is a handback. A run of them means the
+  // freed credit is promised away before an entering flit can be granted on it.
+  logic                            released_q;
+  logic                            handback;
+  logic                            vc2_send;
+  logic [$clog2(HandbackBound):0] handbacks_q;
+
+  assign vc2_send = (token || send_valid) && used_vc == VcWidth'(Vc2);
+  assign handback = live && released_q && serve && enter_wait && !vc2_send;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released_q  <= 1'b0;
+      handbacks_q <= '0;
+    end else begin
+      released_q <= release_mark;
+      if (!live || !enter_wait || vc2_send) begin
+        handbacks_q <= '0;
+      end else if (handback && handbacks_q != ($clog2(HandbackBound) + 1)'(HandbackBound)) begin
+        handbacks_q <= handbacks_q + 1'b1;
+      end
+    end
+  end
+
+  a_handback_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handbacks_q < ($clog2(HandbackBound) + 1)'(HandbackBound));
+
   a_overflow_count :
   assert property (@(posedge clk) disable iff (!rst_n) overflow_count == ErrIncWidth'($countones(
       overflow
@@ -167,5 +211,9 @@ bind fa_output_port fa_output_port_chk u_output_port_chk (
     .stale         (stale_q),
     .serving       (serving_q),
     .serve         (serve),
-    .ask           (ask)
+    .ask           (ask),
+    .release_mark  (release_mark),
+    .enter_wait    (out.enter_wait),
+    .cred_nonmark  (out.cred_nonmark),
+    .nonmark_hint  (out.nonmark_hint)
 );

@@ -1152,6 +1152,7 @@ task automatic run_test(string name);
     "vc2_same_cycle": test_vc2_same_cycle();
     "vc2_mark_contention": test_vc2_mark_contention();
     "vc2_response_queue_full": test_vc2_response_queue_full();
+    "vc2_mark_handback": test_vc2_mark_handback();
     default: fail("tb", {"unknown test ", name});
   endcase
 endtask
@@ -2345,6 +2346,81 @@ task automatic test_vc2_mark_contention();
     mark_round(round++, '{East, West}, 1);
     mark_round_handoff(round++);
   end
+  final_checks();
+endtask
+
+// North of (1,3) holds the mark on its one VC2 credit while a flit waits to
+// enter there. The south peer acknowledges our request at once, and the north
+// peer asks for the mark in the cycle after each acknowledgement, as the other
+// output of a ring of 2 does when it has a flit to enter as well. The entering
+// flit must leave on the released credit before the north request is served.
+task automatic handback_round(int round, int source);
+  flit_t enter_flit = make_mgmt(TypeWrite, 1, 0, RegRemoteWdata, 0, {8'hB5, 8'(round), 16'h0});
+  string what = $sformatf("round %0d from %s", round, port_name(source));
+  bit stop = 0;
+  int handbacks = 0;
+  int requests_before;
+  int acks_before;
+  int acks_after;
+  longint when;
+  router_credits[North] = 1;
+  configure(4, 4, 1, 3, 'hF);
+  `SET_PEER(South, mark_ack_hold, 0)
+  repeat (10) @(posedge clk);
+  clear_vc2_events();
+  requests_before = mark_requests();
+  `GET_PEER(North, acks_before, rx_mark_acks)
+
+  fork
+    while (!stop) begin
+      bit asked;
+      @(negedge clk);
+      `GET_PEER(North, asked, rx_mark_asked)
+      if (in_mark_ack[South] && !asked) begin
+        `ON_PEER(North, ask_mark())
+        handbacks++;
+      end
+    end
+  join_none
+
+  if (source == Local) begin
+    write_expect(RegRemoteDest, 32'h0000_0001, 'hF, 0, "REMOTE_DEST (1,0)");
+    write_expect(RegRemoteAddr, RegRemoteWdata, 'hF, 0, "REMOTE_ADDR");
+    write_expect(RegRemoteWdata, enter_flit[31:0], 'hF, 0, "REMOTE_WDATA");
+    write_expect(RegRemoteCmd, 1, 'h1, 0, "remote write");
+  end else begin
+    @(negedge clk);
+    `ON_PEER(source, send(2, enter_flit))
+  end
+  wait_north(enter_flit, 300, {what, " entering flit"}, when);
+  stop = 1;
+  wait_quiet();
+  if (source == Local) wait_remote_idle("entering remote write");
+
+  `GET_PEER(North, acks_after, rx_mark_acks)
+  $display("%s: entering flit left in cycle %0d after %0d acknowledgements followed by a north request",
+           what, when, handbacks);
+  if (handbacks != 1)
+    fail("vc2_mark_handback", $sformatf("%s: the mark came back %0d times, expected once", what,
+                                        handbacks));
+  if (mark_requests() != requests_before + handbacks)
+    fail("vc2_mark_handback", $sformatf("%s: %0d mark requests on south_in_mark_req, expected %0d",
+                                        what, mark_requests() - requests_before, handbacks));
+  if (acks_after != acks_before + handbacks)
+    fail("vc2_mark_handback", $sformatf("%s: %0d of %0d north requests acknowledged", what,
+                                        acks_after - acks_before, handbacks));
+  if (vc2_departures[North].size() != 1)
+    fail("vc2_mark_handback", $sformatf("%s: %0d VC2 flits left north, expected 1", what,
+                                        vc2_departures[North].size()));
+  for (int p = 0; p < 4; p++) `ON_PEER(p, check_quiet())
+endtask
+
+task automatic test_vc2_mark_handback();
+  reset_plan();
+  if (dateline_out(North, 1, 3, 4, 4) != 1) fail("tb", "north of (1,3) is not a dateline output");
+  handback_round(0, East);
+  handback_round(1, West);
+  handback_round(2, Local);
   final_checks();
 endtask
 

@@ -247,7 +247,9 @@ The input stage of each input works in cycle 1 (``fa_alloc_in``, in the input
 slice). Its candidates are the routed slots with a pending branch that has
 room, including the slot routed in this cycle. Room here is read from the
 registered credit counters and queue counts, so it is a hint that may be one
-grant out of date. The bank that goes first picks the first output with a
+grant out of date. The one exception is the entering room of a VC2 branch,
+which also counts a mark whose release is acknowledged in this cycle (see
+"Critical bubble on VC2"). The bank that goes first picks the first output with a
 candidate of its bank from its output pointer, then the first VC with a
 candidate there from that output's VC pointer, then the first candidate slot of
 that VC from the slot pointer of that output and VC. The VC is the one the
@@ -417,6 +419,28 @@ the request arrives still sees the old eligibility, which the model covers as
 the send coming first. The ``stale`` rule is what the Murphi model asked for: in
 a ring of 2 a mark taken while the request is out can come back before the
 acknowledgement, and clearing it then would leave the ring without one.
+
+The input stages read the entering room of a torus output from
+``nonmark_hint``. It is the port's room for an entering flit, and it is also
+set in the cycle in which a fresh acknowledgement of our own request arrives.
+A nomination reaches the output stage a cycle after the room it was made from,
+so without this the credit freed by the release could be granted no earlier
+than the second cycle after it. In a ring of 2 in which both outputs have a
+flit waiting to enter, each output asks again as soon as it has served, and the
+other output's request arrives in the first cycle after the release and marks
+the credit again. The mark then passes back and forth every four cycles and no
+flit enters. This hung ``mgmt.vc2_one_credit`` on the 8 by 2 torus, at the
+north outputs of (2,0) and (2,1), and ``router.vc2_mark_handback`` repeats it on
+one router. The hint is made from the port's registers and the acknowledgement
+input only, so it adds no path from a grant, and the output stage still checks
+the exact room.
+
+For example, the north output of (2,1) holds the mark on its one VC2 credit,
+a response waits at the east input to turn north, and the acknowledgement from
+(2,0) arrives in cycle c. The east input stage nominates the response in c. In
+c+1 the mark is clear and the request of (2,0) arrives. The output stage grants
+the response, since a send in the cycle a request arrives still sees the old
+eligibility, and the request waits until the credit comes back.
 
 Local port
 ----------

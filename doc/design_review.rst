@@ -272,7 +272,8 @@ input stage in cycle 1 and an output stage in cycle 2, the flits are kept in
 register-file macros, and the router is built from slices. The changed plan was
 reviewed twice by reviewers who had no part in it, the second time against the
 architecture as written here, before the RTL. Rows P1 to P5 come from the
-first review, P6 to P9 from the second, and P10 from the tests of the RTL.
+first review, P6 to P9 from the second, and P10 and P11 from the tests of the
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -392,6 +393,21 @@ first review, P6 to P9 from the second, and P10 from the tests of the RTL.
        ``router.disable_after_nomination``, the progress assertions of the
        allocator checkers. ``formal-progress`` is not closed (see "Formal
        proofs")
+   * - P11
+     - Found by ``mgmt.vc2_one_credit`` (8 by 2 torus, one credit). In a ring
+       of 2 both outputs hold a flit waiting to enter. Each serves the other's
+       request and asks again at once, so a released mark is credit for one
+       cycle only, the cycle in which the next request arrives. The input
+       stage nominates from the room of the cycle before, which still shows
+       the mark, so the flit is never nominated in that cycle, and the mark
+       passes back and forth every four cycles for ever.
+     - Livelock
+     - The entering room hint of a torus output (``nonmark_hint``) also counts
+       a mark whose fresh acknowledgement arrives in this cycle, and the
+       specification says that a waiting flit must be able to leave on the
+       freed credit in the next cycle.
+     - ``router.vc2_mark_handback``, ``mgmt.vc2_one_credit``, the handback
+       bound and hint assertions of ``fa_output_port_chk``
 
 Formal proofs
 -------------

@@ -267,6 +267,10 @@ an output therefore hands its mark upstream:
   unless the mark changed while the request was out: a straight flit took it,
   a bubble arrived at that output, or the output served a request itself. The
   output then keeps whatever mark it holds and asks again if it still needs to.
+* A VC2 flit that waits to enter at an output whose mark an acknowledgement
+  clears must be able to leave on the freed credit in the next cycle, ahead of
+  a request that arrives in that cycle. Otherwise, in a ring of 2 with flits
+  waiting to enter at both outputs, the mark can pass back and forth for ever.
 * A port ignores mark requests and acknowledgements while it is disabled, and
   disabling it clears its mark and any request it sent or serves.
 

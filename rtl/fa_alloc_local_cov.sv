@@ -56,7 +56,7 @@ module fa_alloc_local_cov
   `FA_COVER(c_path_local_local_vc2, path[PortLocal][Vc2])
 
   // VC2 contention
-  `FA_COVER(c_vc2_response_mq_full, resp_granted && !mq_room)
+  `FA_COVER(c_vc2_response_queue_full, resp_granted && !mq_room)
 
   `undef FA_COVER
 

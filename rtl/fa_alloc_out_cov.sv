@@ -11,12 +11,12 @@ module fa_alloc_out_cov
     input logic [NumBanks-1:0]              named     [NumPorts],
     input logic [NumBanks-1:0][VcWidth-1:0] nom_vc    [NumPorts],
     input logic [NumPorts-1:0]              granted,
+    input logic [NumPorts-1:0]              vc2_wait,
+    input logic                             grant_mark,
     input logic                             send_valid,
     input logic [ VcWidth-1:0]              send_vc,
     input logic                             enter_wait
 );
-
-  localparam int unsigned Straight = int'(opposite_port(PortWidth'(PortId)));
 
   default clocking cb @(posedge clk);
   endclocking
@@ -30,11 +30,14 @@ module fa_alloc_out_cov
     end
   end
 
-  // Inputs with a VC2 nomination of this output
+  // Inputs whose VC2 head has a branch to this output, before any room check,
+  // and inputs with a VC2 nomination of this output
+  logic [NumPorts-1:0] vc2_head;
   logic [NumPorts-1:0] vc2_nominee;
 
   always_comb begin
     for (int i = 0; i < NumPorts; i++) begin
+      vc2_head[i] = (i != PortId) && vc2_wait[i];
       vc2_nominee[i] = 1'b0;
       for (int b = 0; b < NumBanks; b++) begin
         if (i != PortId && named[i][b] && nom_vc[i][b] == VcWidth'(Vc2)) vc2_nominee[i] = 1'b1;
@@ -93,9 +96,11 @@ module fa_alloc_out_cov
     `FA_COVER(c_path_local_south_vc1, path[PortLocal][Vc1])
     `FA_COVER(c_path_local_south_vc2, path[PortLocal][Vc2])
   end
+
   // VC2 contention
+  `FA_COVER(c_vc2_two_heads, $countones(vc2_head) >= 2)
   `FA_COVER(c_vc2_two_nominations, $countones(vc2_nominee) >= 2)
-  `FA_COVER(c_vc2_enter_wait_straight_grant, enter_wait && path[Straight][Vc2])
+  `FA_COVER(c_vc2_wait_while_straight, enter_wait && grant_mark)
 
   `undef FA_COVER
 
@@ -109,6 +114,8 @@ bind fa_alloc_out fa_alloc_out_cov #(
     .named     (named),
     .nom_vc    (nom_vc),
     .granted   (grant.grant),
+    .vc2_wait  (vc2_wait),
+    .grant_mark(grant.mark),
     .send_valid(out.send_valid),
     .send_vc   (out.send_vc),
     .enter_wait(out.enter_wait)

@@ -88,7 +88,8 @@ awk -v excl="$exclusions" -v missed="$dir/missed.txt" -v points="$dir/points.txt
       kv[pair[1]] = pair[2]
     }
     if (kv["t"] == "user") {
-      if (!points_file || kv["page"] !~ /^v_user\/fa_[a-z0-9_]*_cov(__P[0-9]+)?$/) next
+      # A cover module built with parameters has a page suffix per parameter set (__P1, __S8)
+      if (!points_file || kv["page"] !~ /^v_user\/fa_[a-z0-9_]*_cov(__[PS][0-9]+)*$/) next
       cover[kv["o"]] += count
       next
     }

@@ -695,12 +695,14 @@ module tb_router;
   // sending, then every output stays idle and no credit comes back
   logic reset_was_high = 1;
   bit   west_busy_at_reset = 0;
+  bit   busy_at_reset[4];
   bit   reset_edge_seen = 0;
   always @(posedge clk) begin
     reset_was_high <= rst_n;
     if (reset_was_high && !rst_n) begin
       reset_edge_seen = 1;
       west_busy_at_reset = out_valid[West];
+      for (int p = 0; p < 4; p++) busy_at_reset[p] = out_valid[p];
     end
   end
 

@@ -1123,6 +1123,68 @@ task automatic test_reset_held_flits();
   final_checks();
 endtask
 
+// Straight streams on both rings keep every torus output sending, and the
+// reset comes in a cycle in which all four link registers hold a flit
+task automatic test_reset_busy_outputs();
+  int trees[4] = '{123, 120, 121, 122};
+  int source[4] = '{West, East, South, North};
+  int idle_errors = 0;
+  int waited;
+  bit all_busy;
+  reset_plan();
+  for (int p = 0; p < 4; p++) set_entry(trees[p], 1 << p);
+  configure(4, 4, 1, 1, 'hF);
+
+  for (int n = 0; n < 300; n++)
+    for (int p = 0; p < 4; p++) void'(send_spike(source[p], 0, step_now, trees[p]));
+  for (int p = 0; p < 4; p++)
+    for (waited = 0; peer_received(p, 0) < 40 && waited < 5000; waited++) @(posedge clk);
+
+  // Reset from the middle of a cycle in which every output is valid
+  all_busy = 0;
+  for (waited = 0; !all_busy && waited < 2000; waited++) begin
+    @(negedge clk);
+    all_busy = out_valid[East] && out_valid[West] && out_valid[North] && out_valid[South];
+  end
+  if (!all_busy) fail("reset", "no cycle with every torus output sending");
+  reset_edge_seen = 0;
+  rst_n <= 0;
+  repeat (8) @(posedge clk);
+  for (int p = 0; p < 4; p++)
+    if (!reset_edge_seen || !busy_at_reset[p])
+      fail("reset", $sformatf("the %s output was not sending in the first cycle of reset",
+                              port_name(p)));
+  for (int p = 0; p < 4; p++) `ON_PEER(p, stop())
+  expected.delete();
+  peer_plan.delete();
+  core.plan.delete();
+  core.restart(0);
+  rst_n <= 1;
+  step_now = 0;
+
+  // Idle outputs and no credit for the flits that the reset removed
+  repeat (100) begin
+    @(posedge clk);
+    for (int p = 0; p < 4; p++)
+      if (out_valid[p] || in_credit[p] != 0 || in_bubble[p] || in_mark_req[p] || out_mark_ack[p])
+        idle_errors++;
+    if (ej_tvalid || release_strobe || inj_tready) idle_errors++;
+  end
+  if (idle_errors != 0)
+    fail("reset", $sformatf("%0d output events in the 100 cycles after reset", idle_errors));
+  check_word(RegPortEnable, 0, 'hF, "PORT_ENABLE after reset");
+  check_word(RegFlush, 'h4, 'h01FF_000F, "FLUSH after reset");
+
+  // The same streams in a clean step afterwards
+  for (int p = 0; p < 4; p++) set_entry(trees[p], 1 << p);
+  configure(4, 4, 1, 1, 'hF);
+  for (int n = 0; n < 20; n++)
+    for (int p = 0; p < 4; p++) void'(send_spike(source[p], 0, 0, trees[p]));
+  close_step(0);
+  step_now = 1;
+  final_checks();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "unicast_multicast": test_unicast_multicast();
@@ -1137,6 +1199,7 @@ task automatic run_test(string name);
     "apb_registers": test_apb_registers();
     "errors": test_errors();
     "reset_mid_traffic": test_reset_mid_traffic();
+    "reset_busy_outputs": test_reset_busy_outputs();
     "first_cycle_access": test_first_cycle_access();
     "vc2_backlog": test_vc2_backlog();
     "table_write_traffic": test_table_write_traffic();

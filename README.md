@@ -112,9 +112,9 @@ by the make target named beside it.
 | Output busy under saturation, weighted single-destination traffic | at least 70% on every output | east 82.1%, west 82.2%, north 88.2%, south 89.1%, local 86.0% (seed 1). Seeds 2 and 3, run by hand on the same bench with `+seed=`: lowest output 82.8% and 81.1% | `make test` (`router.saturation`) |
 | Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | 46 cycles against a bound of 50 (longest path 14 links) | `make test` (`torus.release_latency`) |
 | Clock, ASAP7 slow corner, after synthesis | 400 MHz (2.5 ns) | worst setup slack 299 ps, no negative slack, 95,027 cells | `make synth` |
-| Line coverage of the RTL | at least 90% | 99.6% (230 of 231 points) | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 96.2% (229 of 238 points) | `make coverage` |
-| Cover points of the test plan | every point hit | 115 of 115 hit | `make coverage` |
+| Line coverage of the RTL | at least 90% | 98.6% (275 of 279 points) | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 96.9% (281 of 290 points) | `make coverage` |
+| Cover points of the test plan | every point hit | not met. 121 of 122 hit, `c_reset_output_east` missed (see known issues) | `make coverage` |
 | Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved. Progress fails (see known issues) | `make formal` |
 | Mutation table, 30 deliberate test bugs | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` before the bench wrapper change, not rerun on this tree (see known issues) | `make gatesim` (`gatesim-router`) |
@@ -172,16 +172,37 @@ the suite, and `make ci` lists it without counting it.
   its data at the end of a run. The line and branch figures come from the
   single-router and unit benches, and the cover points from the single-router
   bench.
-- The VC2 cover points were each hit by a single directed flit without
-  contention. `router.vc2_same_cycle` (VC2 heads of two and three inputs for
-  one output in one cycle), `router.vc2_mark_contention` (an entering head
-  waits for the mark handoff while a straight head takes the mark on the same
-  output) and `router.vc2_response_queue_full` (a response reaches the local
-  output while the responder queue is full) now make three contention
-  situations on purpose and check them against the specification, but the
-  cover modules have no points for them yet, and `make coverage` has not been
-  run with these tests. The bubble returned to the dateline output in
-  `router.vc2_mark` comes from the peer model, not from a downstream router.
+- The coverage figures in the table are from one `make coverage` run of this
+  tree, in which `router.disable_after_nomination`, `mgmt.vc2_one_credit`,
+  `torus.reset_in_flight_vc2` and `torus.reset_in_flight_vc2_ring2` failed
+  and `router.reset_busy_outputs` did not exist yet. A failed test writes no
+  coverage data. After that run the report was changed in two ways, and
+  `dv/coverage/report.sh` run again on the same data gives 99.6% of lines
+  (275 of 276), 96.9% of branches and 125 of 126 cover points. The three
+  line points of `pool_of` in the allocator's input stage are excluded,
+  because Verilator does not count them (see the exclusion file), and the
+  four points of `fa_alloc_in_cov`, which the report had skipped because of
+  their parameter suffix, are now counted. All four are hit.
+- `c_reset_output_east` (a reset while the east link register holds a flit)
+  was hit by the random timing of `router.reset_mid_traffic` with the
+  one-cycle allocator and is missed with the two-stage one.
+  `router.reset_busy_outputs` resets the router in a cycle in which all four
+  torus outputs send, and checks that the outputs stay idle and that traffic
+  afterwards matches the reference model. It was run alone on the coverage
+  build as the test list runs it and passed, and with its data added to that
+  run's the report gives 126 of 126 cover points hit. It has not been part of
+  a whole `make coverage` run.
+- The VC2 contention tests `router.vc2_same_cycle` (VC2 heads of two and
+  three inputs for one output in one cycle), `router.vc2_mark_contention` (an
+  entering head waits for the mark handoff while a straight head takes the
+  mark on the same output) and `router.vc2_response_queue_full` (a response
+  reaches the local output while the responder queue is full) hit the cover
+  points `c_vc2_two_heads` 142 times, `c_vc2_two_nominations` 58,
+  `c_vc2_wait_while_straight` 12 and `c_vc2_response_queue_full` 4 in the
+  `make coverage` run. The first three are in the torus output stages and
+  the last in the local output stage. The bubble returned to the dateline
+  output in `router.vc2_mark` comes from the peer model, not from a
+  downstream router.
 - The allocation cycle does not fit 2.5 ns when the units keep their
   boundaries, so no unit layout meets its budget. With the unit hierarchy
   kept, the synthesized router has a worst setup slack of -465 ps at the slow

@@ -266,19 +266,26 @@ the suite, and `make ci` lists it without counting it.
   its read's timeout, where the outcome cannot be told. With seed 1 no stray
   response and no undeliverable management flit occurred, so those
   predictions have not been exercised.
-- The full-credit check after the rejoin depends on the seed. With the seed
-  of the test list (1) every reset-in-flight test passes. Run by hand with
-  other seeds, `torus.reset_in_flight` passes with seed 2 and fails with seed
-  3, `torus.reset_in_flight_vc2` fails with seeds 2 and 3, and
-  `torus.reset_in_flight_vc2_ring2` passes with both. Every failure is a VC1
-  link that reached 1 of its 2 credits in steps t+1 to t+3 (seed 3:
-  `link(1,0).west` in both tests, seed 2: `link(1,1).east` and both y links
-  of (3,2)), and all but `link(1,1).east` carry only spikes that have crossed
-  the victim after the dateline. A likely cause is that the checkerboard hold
-  also stops the tile between the victim and such a link, so that only one
-  spike reaches it while its far end is held, but this has not been
-  confirmed, and a VC1 credit lost in the rejoin has not been ruled out. The
-  seed-3 runs of both tests are in the test list as known failures.
+- The full-credit check after the rejoin depends on the seed and on the
+  allocator's timing. On the two-stage allocator `torus.reset_in_flight_vc2`
+  fails with seed 1 (`link(1,0).east`, `link(1,0).west` and `link(3,2).south`
+  reach 1 of their 2 VC1 credits in steps t+1 to t+3, with the victim at
+  (3,0)). On the one-stage allocator `torus.reset_in_flight` and
+  `torus.reset_in_flight_vc2` failed with seed 3 and the latter also with
+  seed 2, in the same way. In the seed-1 run of `torus.reset_in_flight_vc2`,
+  a copy of the RTL that printed the credit counter at every VC1 send showed
+  that every VC1 spike on the three links left with the counter at 2, no
+  credit pulse reached those outputs while they were disabled or in their
+  first enabled cycle, and none was dropped as an overflow. So no credit is
+  lost or gained there, and the spikes simply reach those links one at a
+  time. They are spikes that have crossed the victim after the dateline,
+  and in the VC2 variant the victim's outputs have one credit, so they leave
+  it at most one per credit loop. The checkerboard hold also stops the tile
+  between the victim and such a link, so only one of them reaches the link
+  while its far end is held. The seed-3 runs were not repeated with the
+  counter print, and the stimulus has not been changed to fill these links,
+  so the seed-1 run of `torus.reset_in_flight_vc2` and the seed-3 runs of
+  both tests are in the test list as known failures.
 - `mgmt.multi_master_*` and `mgmt.write_read_order` catch a read that
   overtakes the same master's earlier write only if that write still waits
   behind another request when the read arrives, which did not happen in

@@ -244,12 +244,18 @@ are ``bench.test`` as listed in ``dv/tests.list``.
      - ``torus.reset_in_flight`` (4x4), ``torus.reset_in_flight_ring2`` (2x1
        and 2x2). After the rejoin, VC0 and VC1 of every enabled link (except
        the dead VC0 of a dateline link) must have all their credits out at
-       once at least once in steps t+1 to t+3, so a credit lost in the reset
-       or the rejoin fails the test, and a gained one fails the credit check
-       of every send. To fill every VC, the ejection of half the tiles, as on
-       a checkerboard, is held for 600 cycles at the start of step t+1, which
-       runs with step t+2, and that of the other half at the start of step
-       t+3. These two tests carry no VC2 traffic. ``torus.reset_in_flight_vc2``
+       once at least once in the steps after the rejoin, so a credit lost in
+       the reset or the rejoin fails the test, and a gained one fails the
+       credit check of every send. To fill every VC, the ejection of half the
+       tiles, as on a checkerboard, is held for 600 cycles at the start of
+       step t+1, which runs with step t+2, and that of the other half at the
+       start of step t+3. One step per diagonal follows (four in the 4x4
+       torus, two in the rings of two), each holding for 600 cycles the tiles
+       whose x - y is equal modulo the longer side. That is one tile of every
+       row and column, so the tiles upstream of it keep sending, which the
+       checkerboard does not allow for links that get their VC1 spikes
+       through a one-credit output of the reset router. These two tests carry
+       no VC2 traffic. ``torus.reset_in_flight_vc2``
        (4x4) and ``torus.reset_in_flight_vc2_ring2`` (2x1 and 2x2) run the
        same steps with remote reads and writes from every tile, and reset the
        router in a cycle in which requests and responses for it and through

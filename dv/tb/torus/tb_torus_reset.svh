@@ -617,6 +617,21 @@
       foreach (tiles[i]) knob_stall[tiles[i]] = 0;
     endtask
 
+    // Holds the ejection of the tiles on one diagonal (x - y equal to shift
+    // modulo the longer side), which is at most one tile of every ring. The
+    // checkerboard also holds a tile between the victim and some links, so
+    // those links see only one of the spikes that the victim's one-credit
+    // outputs pace. Here every tile upstream of a held tile in its ring keeps
+    // sending, and over all diagonals every tile is held once.
+    task hold_diagonal(int shift, int cycles);
+      int side = width > height ? width : height;
+      foreach (tiles[i])
+        if ((env.tile_x(tiles[i]) - env.tile_y(tiles[i]) + side) % side == shift)
+          knob_stall[tiles[i]] = 1;
+      repeat (cycles) @(negedge clk);
+      foreach (tiles[i]) knob_stall[tiles[i]] = 0;
+    endtask
+
     function void clear_maxima(bit window);
       foreach (tiles[i])
         for (int p = 0; p < NumTorus; p++) begin
@@ -628,7 +643,7 @@
     // Every link and live spike VC must have used all its credits at once, so
     // that a credit lost or gained in the reset and the rejoin shows. One step
     // alone may not load a VC that fully, so a step is only reported and the
-    // window after the rejoin is checked.
+    // window of every step after the rejoin is checked.
     function void check_full_credits(string what, bit window);
       int checked = 0;
       int full = 0;
@@ -659,6 +674,8 @@
     task run(string name, int run_width, int run_height, int victim_x, int victim_y,
              bit with_vc2 = 0, int waive = 0);
       int step_reset = 2;
+      int diagonals = run_width > run_height ? run_width : run_height;
+      int last_step = step_reset + 3 + diagonals;
       longint start;
       int rings[$];
       int kinds[4];
@@ -734,9 +751,12 @@
       env.random_spikes(0, step_reset, 3, 0);
       env.random_spikes(step_reset, 1, 8, 0);
       // With management traffic the reset waits for more coincidences, so
-      // step 2 carries more ring spikes and lasts longer
-      ring_spikes(step_reset, vc2_on ? 20 : 10);
-      for (int step = step_reset + 1; step < step_reset + 4; step++) begin
+      // step 2 carries more ring spikes and lasts longer. A ring of two has
+      // half the spikes per link of a ring of four, and its management flits
+      // for the victim met only outside the spike traffic of 20 per tree in
+      // one run, so the small tori get four times as many.
+      ring_spikes(step_reset, !vc2_on ? 10 : tiles.size() <= 4 ? 80 : 20);
+      for (int step = step_reset + 1; step <= last_step; step++) begin
         env.random_spikes(step, 1, 3, 0);
         ring_spikes(step, 6);
       end
@@ -919,7 +939,7 @@
       // The victim's core lost its plan in the reset, so its ring spikes are
       // planned again. On a ring of two they are the only spikes on VC0 of
       // its outputs that are not dateline links.
-      for (int step = step_reset + 1; step < step_reset + 4; step++)
+      for (int step = step_reset + 1; step <= last_step; step++)
         foreach (tree_users[victim][j])
           if (tree_users[victim][j] >= 32) env.add_spikes(victim, step, tree_users[victim][j], 6);
 
@@ -951,10 +971,20 @@
       hold_colour(1, 600);
       env.wait_cores();
       check_full_credits("step 5", 0);
-      check_full_credits("steps 3 to 5", 1);
-      foreach (tiles[i]) knob_ready[tiles[i]] = 100;
       if (vc2_on) vc2_stop("step 5", RemoteTimeout + 3000);
-      env.finish_run(step_reset + 4);
+
+      // Steps 6 on: one diagonal held per step
+      for (int shift = 0; shift < diagonals; shift++) begin
+        int step = step_reset + 4 + shift;
+        clear_maxima(0);
+        env.run_steps_all(step, 1);
+        hold_diagonal(shift, 600);
+        env.wait_cores();
+        check_full_credits($sformatf("step %0d", step), 0);
+      end
+      check_full_credits($sformatf("steps %0d to %0d", step_reset + 1, last_step), 1);
+      foreach (tiles[i]) knob_ready[tiles[i]] = 100;
+      env.finish_run(last_step + 1);
       if (vc2_on) begin
         if (vc2_held_count() != 0)
           fail(name, $sformatf("%0d management flits still in the fabric at the end",

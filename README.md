@@ -247,8 +247,8 @@ the suite, and `make ci` lists it without counting it.
   "Remote access" in the specification. Breaking it can stop VC2, and no test
   runs that case.
 - The reset-in-flight tests check that VC0 and VC1 of every link have all
-  their credits out at once at least once over the three steps after the
-  rejoin, because a single step does not fill every VC. A credit lost after
+  their credits out at once at least once in the steps after the rejoin,
+  because a single step does not fill every VC. A credit lost after
   its VC has filled once in those steps is not caught by that check. VC2 is
   not checked that way. In `torus.reset_in_flight_vc2` and
   `torus.reset_in_flight_vc2_ring2` a lost VC2 credit shows only where it
@@ -266,26 +266,29 @@ the suite, and `make ci` lists it without counting it.
   its read's timeout, where the outcome cannot be told. With seed 1 no stray
   response and no undeliverable management flit occurred, so those
   predictions have not been exercised.
-- The full-credit check after the rejoin depends on the seed and on the
-  allocator's timing. On the two-stage allocator `torus.reset_in_flight_vc2`
-  fails with seed 1 (`link(1,0).east`, `link(1,0).west` and `link(3,2).south`
-  reach 1 of their 2 VC1 credits in steps t+1 to t+3, with the victim at
-  (3,0)). On the one-stage allocator `torus.reset_in_flight` and
-  `torus.reset_in_flight_vc2` failed with seed 3 and the latter also with
-  seed 2, in the same way. In the seed-1 run of `torus.reset_in_flight_vc2`,
-  a copy of the RTL that printed the credit counter at every VC1 send showed
-  that every VC1 spike on the three links left with the counter at 2, no
-  credit pulse reached those outputs while they were disabled or in their
-  first enabled cycle, and none was dropped as an overflow. So no credit is
-  lost or gained there, and the spikes simply reach those links one at a
-  time. They are spikes that have crossed the victim after the dateline,
-  and in the VC2 variant the victim's outputs have one credit, so they leave
-  it at most one per credit loop. The checkerboard hold also stops the tile
-  between the victim and such a link, so only one of them reaches the link
-  while its far end is held. The seed-3 runs were not repeated with the
-  counter print, and the stimulus has not been changed to fill these links,
-  so the seed-1 run of `torus.reset_in_flight_vc2` and the seed-3 runs of
-  both tests are in the test list as known failures.
+- The full-credit check after the rejoin needs spikes waiting at the far end
+  of every link. Steps t+1 to t+3 hold the ejection of half the tiles, as on
+  a checkerboard, which also holds the tile between the victim and some
+  links. In the VC2 variant the victim's outputs have one credit, so the VC1
+  spikes that cross it after the dateline leave it one per credit loop, and
+  with the checkerboard alone such a link saw only one of them while its far
+  end was held (`link(1,0).east`, `link(1,0).west` and `link(3,2).south`
+  reached 1 of their 2 VC1 credits in `torus.reset_in_flight_vc2` with seed
+  1). A copy of the RTL that printed the credit counter at every VC1 send
+  showed that no credit was lost or gained on those links. The tests now run
+  one more step per diagonal of the torus, each holding the tiles whose
+  x - y is equal modulo the longer side. That is one tile of every ring, so
+  the tiles upstream of it keep sending. The check covers every step after
+  the rejoin. One diagonal step does not fill every link it holds (the log
+  lists the VCs each step left short), so the check relies on the steps
+  together.
+- The search for the reset cycle of the VC2 variants depends on timing. With
+  20 ring spikes per tree in step 2, the 2x1 run of
+  `torus.reset_in_flight_vc2_ring2` with seed 1 found no cycle in which a
+  request and a response for the victim were on its wires while spikes were
+  on every link, although the same run with `+trace`, which only reads a few
+  registers more at bring-up, found one. The rings of two therefore carry 80
+  ring spikes per tree in step 2.
 - `mgmt.multi_master_*` and `mgmt.write_read_order` catch a read that
   overtakes the same master's earlier write only if that write still waits
   behind another request when the read arrives, which did not happen in
@@ -298,4 +301,8 @@ the suite, and `make ci` lists it without counting it.
   clean clone with an empty `HOME` took 51 minutes on this 8-core machine
   while two unit layouts ran beside it: about 20 minutes for lint, elab, the
   bench builds, the tests and coverage, 8 minutes for `make formal` (the
-  progress proof runs to its limit) and 22 minutes for `make mutants`.
+  progress proof runs to its limit) and 22 minutes for `make mutants`. That
+  run predates the diagonal steps of the reset-in-flight tests. Run by hand
+  with `dv/run_tests.sh`, four side by side on a loaded machine, each
+  `torus.reset_in_flight_vc2` run took 577 to 655 s (seeds 1 to 3), against
+  422 s for seed 1 with one other test beside it.

@@ -413,7 +413,10 @@ RTL.
        specification says that a waiting flit must be able to leave on the
        freed credit in the next cycle.
      - ``router.vc2_mark_handback``, ``mgmt.vc2_one_credit``, the handback
-       bound and hint assertions of ``fa_output_port_chk``
+       bound and hint assertions of ``fa_output_port_chk``. On a copy of the
+       tree with the hint reduced to ``cred_nonmark`` (a deliberate test bug),
+       ``router.vc2_mark_handback`` seed 1 stopped at cycle 323 on the
+       handback bound of the north output.
 
 Formal proofs
 -------------

@@ -1426,6 +1426,25 @@ function automatic int outstanding_from(int port);
   return count;
 endfunction
 
+// Every flit from the input that has not left yet waits only for its VC1
+// branch to the port. A flit still queued at the peer for lack of a VC1
+// credit has not been sent, so it is skipped.
+function automatic bit only_held_left(int source, int port);
+  flit_t queued[$];
+  `GET_PEER(source, queued, tx_queue_1)
+  foreach (traced[id]) begin
+    bit unsent = 0;
+    if (traced[id].in_port != source) continue;
+    foreach (queued[k]) if (queued[k] == traced[id].flit) unsent = 1;
+    if (unsent) continue;
+    if (core.side_step.exists(traced[id].flit)) return 0;
+    if (expected.exists(id) &&
+        (expected[id].torus_mask != (1 << port) || !expected[id].vc1_mask[port]))
+      return 0;
+  end
+  return 1;
+endfunction
+
 function automatic void note_arrival(int unsigned id);
   if (traced.exists(id) && traced[id].arrived < 0) traced[id].arrived = cycle;
 endfunction
@@ -1759,16 +1778,20 @@ task automatic disable_phase(int port, int kind);
   repeat (pick(200, 400)) @(posedge clk);
 
   // Source link idle with a VC0 credit, and for kinds 1 and 2 its input empty.
-  // In kind 3 the source's VC1 queue waits for credits that do not come while
-  // the pool is full, so the probe is the only flit ready to go.
+  // In kind 3 the source's VC1 pool must be full of slots whose only branch
+  // left waits for the held credits, so the probe is the only flit ready to go.
+  // The pool drains its other branches after the feed stops, so we top it up
+  // with spikes to the port and local until the peer has no VC1 credit left.
   feed_on[source] = 0;
   do begin
     @(negedge clk);
     waited++;
+    if (kind == 3 && peer_queued(source, 1) == 0 && peer_credit(source, 1) > 0)
+      void'(offer(source, 1, 1140 + source));
     case (kind)
       0: ready = offer_ready(source);
       3: ready = peer_queued(source, 0) == 0 && peer_credit(source, 0) > 0 &&
-                 peer_credit(source, 1) == 0;
+                 peer_credit(source, 1) == 0 && only_held_left(source, port);
       default: ready = offer_ready(source) && outstanding_from(source) == 0;
     endcase
   end while (!ready && waited < 1000);

@@ -174,6 +174,36 @@ synth-slices:
 	    $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(ASAP7_LIB)/fakeram7_2048x39.lib $(ASAP7_LIB)/fakeregfile_64x64.lib)" \
 	  sta -no_init -exit syn/slices.tcl 2>&1 | grep -v "Warning 1212" | tee $(BUILD)/syn-slices/timing.rpt
 
+# Layout block by block at full size with the stock flow (outside CI)
+PNR_BLOCKS ?= fa_flush_unit fa_mgmt fa_input_slice fa_input_slice_local fa_output_slice \
+              fa_local_slice
+PNR_CORES  ?= 2
+.PHONY: pnr pnr-check pnr-budgets
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@for block in $(or $(BLOCK),$(PNR_BLOCKS)); do \
+	   mkdir -p $(BUILD)/pnr/$$block; \
+	   echo "layout $$block"; \
+	   $(MAKE) -C $(BUILD)/pnr/$$block -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+	     WORK_HOME=$(abspath $(BUILD)/pnr/$$block) BLOCK=$$block NUM_CORES=$(PNR_CORES) \
+	     > $(BUILD)/pnr/$$block/flow.log 2>&1 || echo "FAIL flow $$block, see $(BUILD)/pnr/$$block/flow.log"; \
+	 done
+	@$(MAKE) --no-print-directory pnr-check
+
+pnr-check:
+	@syn/pnr/check_pnr.sh $(BUILD)/pnr $(or $(BLOCK),$(PNR_BLOCKS))
+
+# Boundary times of every block port, from the make synth-slices netlist
+SLICE_NETLIST ?= $(SLICE_RESULTS)/1_2_yosys.v
+pnr-budgets:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -f $(SLICE_NETLIST) || { echo "FAIL pnr-budgets: no netlist $(SLICE_NETLIST), run make synth-slices"; exit 1; }
+	@mkdir -p $(BUILD)/pnr
+	@set -o pipefail; FA_NETLIST=$(SLICE_NETLIST) FA_SDC=$(abspath syn/constraint.sdc) \
+	  FA_WC_LIBS="$$(ls $(ASAP7_LIB)/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_2*.lib.gz \
+	    $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(ASAP7_LIB)/fakeram7_2048x39.lib $(ASAP7_LIB)/fakeregfile_64x64.lib)" \
+	  sta -no_init -exit syn/pnr/budgets.tcl 2>&1 | grep -v "Warning 1212" | tee $(BUILD)/pnr/budgets.rpt
+
 # Netlist checks on the make synth netlist (outside CI): one router test with the
 # cell models, and the control outputs from X in Icarus
 GATE_NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v

@@ -27,12 +27,12 @@ set budget(fa_flush_unit,in) {
 }
 set budget(fa_flush_unit,out) {
    csr_cur_parity 360  csr_flags 360  csr_router_empty 970  csr_sent 400
-   err 1770  tok_parity 1180  tok_valid 680  tok_vc1 1700
+   err 1770  tok_parity 1180  tok_valid 690  tok_vc1 1700
 }
 set budget(fa_input_slice,in) {
    cfg 300  ej_room 430  grant_grant 1380  grant_mark 2310  link_flit pin
    link_valid pin  link_vc pin  mq_room 440  out_cred_avail 440
-   out_cred_nonmark 520  rst_n pin  table_port_req_be 1610
+   out_cred_nonmark 510  rst_n pin  table_port_req_be 1610
    table_port_req_data 1610  table_port_req_valid 890  table_port_req_word 1300
    table_port_req_write 1720
 }
@@ -46,26 +46,26 @@ set budget(fa_input_slice,out) {
 }
 set budget(fa_input_slice_local,in) {
    cfg 300  ej_room 430  grant_grant 1360  link_flit 940  link_valid 1560
-   link_vc 520  mq_room 440  out_cred_avail 440  out_cred_nonmark 500  rst_n pin
+   link_vc 510  mq_room 440  out_cred_avail 440  out_cred_nonmark 500  rst_n pin
    table_port_req_be 1610  table_port_req_data 1610  table_port_req_valid 830
    table_port_req_word 1300  table_port_req_write 1720
 }
 set budget(fa_input_slice_local,out) {
-   err_port 520  err_route 1690  flush_src_empty 820  flush_src_pend_spike 460
+   err_port 530  err_route 1690  flush_src_empty 820  flush_src_pend_spike 460
    flush_src_tok_parity 440  flush_src_tok_valid 450  link_credit 840
-   nom_branch 370  nom_flit 690  nom_pool 360  nom_resp 350  nom_slot 420
+   nom_branch 370  nom_flit 690  nom_pool 360  nom_resp 350  nom_slot 410
    nom_urgent 360  nom_valid 370  nom_vc 400  nom_vc2_wait 1620
 }
 set budget(fa_local_slice,in) {
    cfg 310  csr_wr_parity 1240  csr_wr_valid 1150  ej_tready pin  inj_tdata pin
    inj_tvalid pin  link_credit 840  minj_flit 350  minj_valid 490  mq_room 440
-   nom_branch 370  nom_flit 690  nom_pool 360  nom_resp 350  nom_slot 420
-   nom_urgent 650  nom_valid 570  rst_n pin  tok_parity 1180  tok_valid 680
+   nom_branch 370  nom_flit 690  nom_pool 360  nom_resp 350  nom_slot 410
+   nom_urgent 650  nom_valid 570  rst_n pin  tok_parity 1180  tok_valid 690
 }
 set budget(fa_local_slice,out) {
    csr_inj_hold 360  csr_inj_parity 350  ej_room 430  ej_tdata pin
-   ej_tvalid pin  err 1210  grant_grant 1340  inj_tready pin  link_flit 940
-   link_valid 1560  link_vc 520  minj_ready 770  mq_push_flit 1860
+   ej_tvalid pin  err 1210  grant_grant 1330  inj_tready pin  link_flit 940
+   link_valid 1560  link_vc 510  minj_ready 770  mq_push_flit 1860
    mq_push_valid 1730  release_parity pin  release_strobe pin
 }
 set budget(fa_mgmt,in) {
@@ -83,7 +83,7 @@ set budget(fa_mgmt,out) {
 }
 set budget(fa_output_slice,in) {
    cfg 300  link_bubble pin  link_credit pin  link_mark_req pin  nom_branch 370
-   nom_flit 1490  nom_slot 420  nom_urgent 670  nom_valid 600  nom_vc 400
+   nom_flit 1490  nom_slot 410  nom_urgent 670  nom_valid 600  nom_vc 400
    nom_vc2_wait 1750  rst_n pin  tok_parity 1560  tok_valid 690  tok_vc1 1790
    up_mark_ack pin
 }

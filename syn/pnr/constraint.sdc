@@ -3,12 +3,15 @@ set block $::env(FA_BLOCK)
 set clk_period 2500
 set clk_name clk
 set uncertainty 50
+set hold_uncertainty 10
 
 # Every port between two blocks has a boundary time T on the router clock (ps),
 # the driver's share of the cycle on the worst path through it. The driver gets
 # an output delay of period - T and the receiver an input delay of
-# T - uncertainty. The uncertainty (50 ps, as in the router constraints) is thus
-# charged once per register to register path, in the launching block.
+# T - uncertainty. The setup uncertainty (50 ps, as in the router constraints)
+# is thus charged once per register to register path, in the launching block.
+# Hold is checked with 10 ps of uncertainty, because jitter does not move the
+# launching and the capturing edge of a hold check apart.
 #
 # The times were measured by make pnr-budgets, which times the router
 # synthesized with the slice hierarchy kept (make synth-slices) at the slow
@@ -103,19 +106,25 @@ set pin_in_min 50
 set pin_out_max 500
 set pin_out_min 50
 
-# Clock insertion delay of a neighbouring block. We assume that the router's
-# clock reaches every block's registers with the same insertion delay, so a
-# neighbour launches later, and captures later, than the ideal edge by that
-# delay. Slow corner for the maximum delays, fast corner for the minimum ones.
-set insertion_max 40
-set insertion_min 25
+# Clock insertion delay at a block boundary. We assume that the router's clock
+# tree reaches the registers of every block with the same insertion delay, at
+# each corner, so the delays of the other ports are taken from the clock arrival
+# at one register of this block (-reference_pin) rather than from the ideal
+# edge. A single figure would not do, because the insertion delay differs
+# between the corners and an SDC delay holds for both.
+set clock_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match "DFF*" [get_property [get_cells -of_objects $pin] ref_name]]} {
+    lappend clock_pins [get_full_name $pin]
+  }
+}
+set reference [get_pins [lindex [lsort $clock_pins] 0]]
 
-# Minimum delays: a neighbouring register launches no earlier than its clock
-# insertion delay plus its clock to output time (15 ps at the fast corner), and
-# a neighbouring register captures no earlier than its insertion delay.
-set clock_to_output_min 15
-set in_min [expr {$insertion_min + $clock_to_output_min}]
-set out_min [expr {-$insertion_min}]
+# Minimum delays: a neighbouring register launches no earlier than its clock to
+# output time at the fast corner (15 ps) after the reference, and captures no
+# earlier than the reference.
+set in_min 15
+set out_min 0
 
 proc boundary {direction name} {
   set key $::block,$direction
@@ -126,7 +135,8 @@ proc boundary {direction name} {
 }
 
 create_clock -name $clk_name -period $clk_period [get_ports clk]
-set_clock_uncertainty $uncertainty [get_clocks $clk_name]
+set_clock_uncertainty -setup $uncertainty [get_clocks $clk_name]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks $clk_name]
 
 foreach port [all_inputs] {
   set name [regsub {\[[0-9]+\]$} [get_name $port] ""]
@@ -138,8 +148,9 @@ foreach port [all_inputs] {
     set_input_delay -max $pin_in_max -clock $clk_name $port
     set_input_delay -min $pin_in_min -clock $clk_name $port
   } else {
-    set_input_delay -max [expr {$time - $uncertainty + $insertion_max}] -clock $clk_name $port
-    set_input_delay -min $in_min -clock $clk_name $port
+    set_input_delay -max [expr {$time - $uncertainty}] -clock $clk_name \
+      -reference_pin $reference $port
+    set_input_delay -min $in_min -clock $clk_name -reference_pin $reference $port
   }
 }
 foreach port [all_outputs] {
@@ -149,7 +160,8 @@ foreach port [all_outputs] {
     set_output_delay -max $pin_out_max -clock $clk_name $port
     set_output_delay -min $pin_out_min -clock $clk_name $port
   } else {
-    set_output_delay -max [expr {$clk_period - $time - $insertion_max}] -clock $clk_name $port
-    set_output_delay -min $out_min -clock $clk_name $port
+    set_output_delay -max [expr {$clk_period - $time}] -clock $clk_name \
+      -reference_pin $reference $port
+    set_output_delay -min $out_min -clock $clk_name -reference_pin $reference $port
   }
 }

@@ -24,75 +24,75 @@ set hold_uncertainty 10
 # for. A port marked "pin" reaches a router pin and keeps the router's own
 # constraints there.
 set budget(fa_flush_unit,in) {
-   cfg 950  csr_wr_parity 1420  csr_wr_valid 340  ej_room 430
-   flush_src_empty 870  flush_src_pend_spike 460  flush_src_tok_parity 440
-   flush_src_tok_valid 450  flush_src_tok_vc1 390  out_cred_avail 440  rst_n pin
+   cfg 960  csr_wr_parity 1420  csr_wr_valid 360  ej_room 440
+   flush_src_empty 870  flush_src_pend_spike 580  flush_src_tok_parity 440
+   flush_src_tok_valid 450  flush_src_tok_vc1 390  out_cred_avail 500  rst_n pin
 }
 set budget(fa_flush_unit,out) {
    csr_cur_parity 360  csr_flags 360  csr_router_empty 970  csr_sent 400
-   err 1770  tok_parity 1180  tok_valid 690  tok_vc1 1700
+   err 1770  tok_parity 1410  tok_valid 810  tok_vc1 1690
 }
 set budget(fa_input_slice,in) {
-   cfg 300  ej_room 430  grant_grant 1380  grant_mark 2310  link_flit pin
-   link_valid pin  link_vc pin  mq_room 440  out_cred_avail 440
-   out_cred_nonmark 510  rst_n pin  table_port_req_be 1610
+   cfg 280  ej_room 440  grant_grant 1360  grant_mark 2290  link_flit pin
+   link_valid pin  link_vc pin  mq_room 440  out_cred_avail 500
+   out_cred_nonmark 570  rst_n pin  table_port_req_be 1610
    table_port_req_data 1610  table_port_req_valid 890  table_port_req_word 1300
    table_port_req_write 1720
 }
 set budget(fa_input_slice,out) {
-   err_port 500  err_route 1480  flush_src_empty 750  flush_src_pend_spike 460
+   err_port 500  err_route 1480  flush_src_empty 750  flush_src_pend_spike 570
    flush_src_tok_parity 380  flush_src_tok_valid 380  flush_src_tok_vc1 380
-   link_bubble pin  link_credit pin  nom_branch 360  nom_flit 660  nom_pool 360
-   nom_resp 350  nom_slot 410  nom_urgent 680  nom_valid 620  nom_vc 390
-   nom_vc2_wait 1590  table_port_req_ready 600  table_port_rsp_data 690
+   link_bubble pin  link_credit pin  nom_branch 360  nom_flit 610  nom_pool 360
+   nom_resp 350  nom_slot 410  nom_urgent 680  nom_valid 610  nom_vc 400
+   nom_vc2_wait 1700  table_port_req_ready 600  table_port_rsp_data 690
    table_port_rsp_valid 350
 }
 set budget(fa_input_slice_local,in) {
-   cfg 300  ej_room 430  grant_grant 1360  link_flit 940  link_valid 1560
-   link_vc 510  mq_room 440  out_cred_avail 440  out_cred_nonmark 500  rst_n pin
+   cfg 280  ej_room 440  grant_grant 1330  link_flit 940  link_valid 1550
+   link_vc 510  mq_room 440  out_cred_avail 500  out_cred_nonmark 570  rst_n pin
    table_port_req_be 1610  table_port_req_data 1610  table_port_req_valid 830
    table_port_req_word 1300  table_port_req_write 1720
 }
 set budget(fa_input_slice_local,out) {
-   err_port 530  err_route 1690  flush_src_empty 820  flush_src_pend_spike 460
-   flush_src_tok_parity 440  flush_src_tok_valid 450  link_credit 840
-   nom_branch 370  nom_flit 690  nom_pool 360  nom_resp 350  nom_slot 410
-   nom_urgent 360  nom_valid 370  nom_vc 400  nom_vc2_wait 1620
+   err_port 530  err_route 1690  flush_src_empty 820  flush_src_pend_spike 580
+   flush_src_tok_parity 440  flush_src_tok_valid 450  link_credit 870
+   nom_branch 370  nom_flit 620  nom_pool 360  nom_resp 350  nom_slot 420
+   nom_urgent 370  nom_valid 380  nom_vc 400  nom_vc2_wait 1740
 }
 set budget(fa_local_slice,in) {
-   cfg 310  csr_wr_parity 1240  csr_wr_valid 1150  ej_tready pin  inj_tdata pin
-   inj_tvalid pin  link_credit 840  minj_flit 350  minj_valid 490  mq_room 440
-   nom_branch 370  nom_flit 690  nom_pool 360  nom_resp 350  nom_slot 410
-   nom_urgent 650  nom_valid 570  rst_n pin  tok_parity 1180  tok_valid 690
+   cfg 310  csr_wr_parity 1240  csr_wr_valid 1090  ej_tready pin  inj_tdata pin
+   inj_tvalid pin  link_credit 870  minj_flit 350  minj_valid 490  mq_room 440
+   nom_branch 370  nom_flit 620  nom_pool 360  nom_resp 350  nom_slot 420
+   nom_urgent 650  nom_valid 580  rst_n pin  tok_parity 1410  tok_valid 810
 }
 set budget(fa_local_slice,out) {
-   csr_inj_hold 360  csr_inj_parity 350  ej_room 430  ej_tdata pin
-   ej_tvalid pin  err 1210  grant_grant 1330  inj_tready pin  link_flit 940
-   link_valid 1560  link_vc 510  minj_ready 770  mq_push_flit 1860
+   csr_inj_hold 360  csr_inj_parity 350  ej_room 440  ej_tdata pin
+   ej_tvalid pin  err 1210  grant_grant 1310  inj_tready pin  link_flit 940
+   link_valid 1550  link_vc 510  minj_ready 760  mq_push_flit 1840
    mq_push_valid 1730  release_parity pin  release_strobe pin
 }
 set budget(fa_mgmt,in) {
    csr_cur_parity 360  csr_flags 360  csr_inj_hold 360  csr_inj_parity 350
-   csr_router_empty 970  csr_sent 400  err_in 1770  minj_ready 770
-   mq_push_flit 1860  mq_push_valid 1730  paddr pin  penable pin  pprot pin
+   csr_router_empty 970  csr_sent 400  err_in 1770  minj_ready 760
+   mq_push_flit 1840  mq_push_valid 1730  paddr pin  penable pin  pprot pin
    psel pin  pstrb pin  pwdata pin  pwrite pin  rst_n pin
    table_port_req_ready 600  table_port_rsp_data 690  table_port_rsp_valid 350
 }
 set budget(fa_mgmt,out) {
-   cfg 300  csr_wr_parity 1240  csr_wr_valid 340  minj_flit 350  minj_valid 490
+   cfg 280  csr_wr_parity 1240  csr_wr_valid 360  minj_flit 350  minj_valid 490
    mq_room 440  prdata pin  pready pin  pslverr pin  table_port_req_be 1590
    table_port_req_data 1590  table_port_req_valid 690  table_port_req_word 1160
    table_port_req_write 1700
 }
 set budget(fa_output_slice,in) {
-   cfg 300  link_bubble pin  link_credit pin  link_mark_req pin  nom_branch 370
-   nom_flit 1490  nom_slot 410  nom_urgent 670  nom_valid 600  nom_vc 400
-   nom_vc2_wait 1750  rst_n pin  tok_parity 1560  tok_valid 690  tok_vc1 1790
+   cfg 280  link_bubble pin  link_credit pin  link_mark_req pin  nom_branch 370
+   nom_flit 1390  nom_slot 420  nom_urgent 670  nom_valid 620  nom_vc 400
+   nom_vc2_wait 1770  rst_n pin  tok_parity 1570  tok_valid 810  tok_vc1 1740
    up_mark_ack pin
 }
 set budget(fa_output_slice,out) {
-   err 1810  grant_grant 1330  grant_mark 2270  link_flit pin  link_mark_ack pin
-   link_valid pin  link_vc pin  out_cred_avail 440  out_cred_nonmark 500
+   err 1810  grant_grant 1270  grant_mark 2240  link_flit pin  link_mark_ack pin
+   link_valid pin  link_vc pin  out_cred_avail 480  out_cred_nonmark 500
    up_mark_req pin
 }
 

@@ -6,11 +6,10 @@ read_verilog $::env(FA_NETLIST)
 link_design fa_router
 read_sdc $::env(FA_SDC)
 report_worst_slack -max
-sta::find_requireds
 
 set period 2500
 set uncertainty 50
-set floor 200
+set port_cost 40
 
 # Layout block of a top-level instance. The east input slice stands for the
 # four torus input slices and the east output slice for the four output slices.
@@ -36,6 +35,86 @@ proc flat_name {port} {
   return $name
 }
 
+# Top-level instance of a leaf pin, or nothing for a router pin
+proc owner {pin} {
+  if {[$pin is_top_level_port]} {
+    return ""
+  }
+  return [lindex [split [get_full_name $pin] /] 0]
+}
+
+# Boundary time of the worst path through a net, at the crossing that leaves
+# the driver. The path is cut into one segment per block it passes, and every
+# block keeps its share of the path: its own delay plus a fixed cost for each
+# of its ports on the path (port buffer and wire), scaled so that the blocks
+# together fill the period less the uncertainty. The router's own input and
+# output delays at its pins are kept as they are.
+proc path_boundary {through driver} {
+  set ends [find_timing_paths -through $through -path_delay max]
+  if {[llength $ends] == 0} {
+    return ""
+  }
+  set end [lindex $ends 0]
+
+  # Blocks on the path and the arrival at the last pin in each
+  set owners {}
+  set arrivals {}
+  set cut ""
+  set previous ""
+  foreach point [get_property $end points] {
+    set pin [get_property $point pin]
+    set here [owner $pin]
+    if {[llength $owners] == 0 || $here ne [lindex $owners end]} {
+      if {$previous eq $driver && $cut eq ""} {
+        set cut [expr {[llength $owners] - 1}]
+      }
+      lappend owners $here
+      lappend arrivals 0
+    }
+    lset arrivals end [get_property $point arrival]
+    set previous [get_full_name $pin]
+  }
+  if {$cut eq "" || $cut < 0} {
+    return ""
+  }
+
+  # Delay of each segment, the last one up to its required time
+  set cycle [expr {$::period - $::uncertainty}]
+  set count [llength $owners]
+  set delays {}
+  set before 0.0
+  foreach arrival $arrivals {
+    lappend delays [expr {$arrival - $before}]
+    set before $arrival
+  }
+  lset delays end [expr {[lindex $delays end] + $cycle - [$end data_required_time] * 1e12}]
+
+  set fixed 0.0
+  set scaled 0.0
+  set shares {}
+  for {set i 0} {$i < $count} {incr i} {
+    set delay [lindex $delays $i]
+    if {[lindex $owners $i] eq ""} {
+      set fixed [expr {$fixed + $delay}]
+      lappend shares $delay
+    } else {
+      set ports [expr {($i > 0) + ($i < $count - 1)}]
+      set share [expr {$delay + $ports * $::port_cost}]
+      set scaled [expr {$scaled + $share}]
+      lappend shares -$share
+    }
+  }
+  set factor [expr {($cycle - $fixed) / $scaled}]
+  set time $::uncertainty
+  foreach share [lrange $shares 0 $cut] {
+    if {$share < 0} {
+      set share [expr {-$share * $factor}]
+    }
+    set time [expr {$time + $share}]
+  }
+  return $time
+}
+
 proc path_time {pin kind} {
   set vertex [lindex [$pin vertices] 0]
   if {$vertex eq "" || $vertex eq "NULL"} {
@@ -56,20 +135,6 @@ proc path_time {pin kind} {
   return [expr {$value * 1e12}]
 }
 
-# Share of the cycle up to the boundary on the worst path through it. Each side
-# keeps the fraction of the path it takes, and the path is scaled to the period
-# less the uncertainty. The driver of a path with slack keeps at least the floor
-# (or half the slack, if less) for its clock tree and output buffer.
-proc boundary {arrival required floored} {
-  set cycle [expr {$::period - $::uncertainty}]
-  set slack [expr {$required - $arrival}]
-  set share [expr {$slack * $arrival / ($arrival + $cycle - $required)}]
-  if {$floored && $slack > 0} {
-    set share [expr {max($share, min($::floor, $slack / 2.0))}]
-  }
-  return [expr {$::uncertainty + $arrival + $share}]
-}
-
 set instances {}
 foreach cell [get_cells *] {
   set inst [get_full_name $cell]
@@ -83,10 +148,11 @@ if {[llength $instances] != 12} {
   puts "ERROR: [llength $instances] slice instances found, 12 expected"
   exit 1
 }
+sta::find_requireds
 
-# Arrival at the driver and required time on this block's side, worst over the
-# bits of each flat port of each instance. A net that reaches a router pin is
-# marked as a pin port.
+# Arrival at the driver and required time on this block's side, for the bit of
+# each flat port of each instance with the least slack. A net that reaches a
+# router pin is marked as a pin port.
 foreach cell $instances {
   set inst [get_full_name $cell]
   set block $block_at($inst)
@@ -133,11 +199,9 @@ foreach cell $instances {
       continue
     }
     set ikey [list $inst $direction $port]
-    if {![info exists late($ikey)] || $arrival > $late($ikey)} {
-      set late($ikey) $arrival
-    }
-    if {![info exists early($ikey)] || $required < $early($ikey)} {
-      set early($ikey) $required
+    set slack [expr {$required - $arrival}]
+    if {![info exists worst($ikey)] || $slack < [lindex $worst($ikey) 0]} {
+      set worst($ikey) [list $slack $hpin $driver $arrival $required]
     }
     set owner [lindex [split $driver /] 0]
     if {$direction eq "input" && [info exists block_at($owner)]} {
@@ -150,14 +214,18 @@ foreach cell $instances {
   }
 }
 
-# Boundary time of each instance port. An output's driver keeps the floor. An
-# input takes the later of its own time and that of the driving output.
-foreach ikey [array names late] {
-  set at($ikey) [boundary $late($ikey) $early($ikey) [expr {[lindex $ikey 1] eq "output"}]]
+# Boundary time of each instance port from its worst bit. An input takes the
+# later of its own time and that of the output that drives it.
+foreach ikey [array names worst] {
+  lassign $worst($ikey) slack hpin driver arrival required
+  set time [path_boundary $hpin $driver]
+  if {$time ne ""} {
+    set at($ikey) $time
+  }
 }
 foreach ikey [array names feeder] {
   set okey $feeder($ikey)
-  if {[info exists at($okey)] && $at($okey) > $at($ikey)} {
+  if {[info exists at($ikey)] && [info exists at($okey)] && $at($okey) > $at($ikey)} {
     set at($ikey) $at($okey)
   }
 }
@@ -170,52 +238,44 @@ puts [format "%-21s %-6s %-22s %5s %8s %8s %8s %8s  %s" block dir port bits \
   arrival required slack boundary "worst instance"]
 foreach key [lsort [array names bits]] {
   lassign $key block direction port
-  set worst ""
+  set time ""
   foreach ikey [array names at] {
     lassign $ikey inst idirection iport
     if {$iport ne $port || $idirection ne $direction || $block_at($inst) ne $block} {
       continue
     }
-    set time $at($ikey)
-    if {$worst eq "" || ($direction eq "input" ? $time > $worst : $time < $worst)} {
-      set worst $time
+    if {$time eq "" || ($direction eq "input" ? $at($ikey) > $time : $at($ikey) < $time)} {
+      set time $at($ikey)
       set where $inst
-      set arrival $late($ikey)
-      set required $early($ikey)
+      lassign $worst($ikey) slack hpin driver arrival required
     }
   }
   set short [expr {$direction eq "input" ? "in" : "out"}]
   if {[info exists pin_port($key)]} {
     dict set table($block,$short) $port pin
-  } elseif {$worst ne ""} {
-    dict set table($block,$short) $port [expr {int(round($worst / 10.0)) * 10}]
+  } elseif {$time ne ""} {
+    dict set table($block,$short) $port [expr {int(round($time / 10.0)) * 10}]
   }
   set kind [expr {[info exists pin_port($key)] ? "pin" : ""}]
-  if {$worst eq ""} {
+  if {$time eq ""} {
     puts [format "%-21s %-6s %-22s %5d %8s %8s %8s %8s  %s" $block $direction $port \
       $bits($key) - - - untimed $kind]
     continue
   }
   puts [format "%-21s %-6s %-22s %5d %8.0f %8.0f %8.0f %8.0f  %s %s" $block $direction $port \
-    $bits($key) $arrival $required [expr {$required - $arrival}] $worst $where $kind]
+    $bits($key) $arrival $required [expr {$required - $arrival}] $time $where $kind]
 }
 
 puts ""
 foreach name [lsort [array names table]] {
-  set line "set budget($name) \{"
-  set entries {}
-  dict for {port time} $table($name) {
-    lappend entries "$port $time"
-  }
-  set text "  [join $entries {  }]"
   puts "set budget($name) \{"
   set row " "
-  foreach entry $entries {
-    if {[string length "$row  $entry"] > 80} {
+  dict for {port time} $table($name) {
+    if {[string length "$row  $port $time"] > 80} {
       puts $row
       set row " "
     }
-    append row "  $entry"
+    append row "  $port $time"
   }
   puts $row
   puts "\}"

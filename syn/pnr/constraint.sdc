@@ -13,86 +13,86 @@ set hold_uncertainty 10
 # Hold is checked with 10 ps of uncertainty, because jitter does not move the
 # launching and the capturing edge of a hold check apart.
 #
-# The times were measured by make pnr-budgets, which times the router
-# synthesized with the slice hierarchy kept (make synth-slices) at the slow
-# corner. On the worst path through a port each block keeps the share of the
-# path it takes there, and the path is scaled to the period less the
-# uncertainty. The driver of a path with slack keeps at least 200 ps of it (or
-# half, if less) for its clock tree and output buffer, and an input takes the
-# later of its own time and its driver's. The east input slice and the east
-# output slice take the worst time over the four torus instances they stand
-# for. A port marked "pin" reaches a router pin and keeps the router's own
-# constraints there.
+# The times were measured by make pnr-budgets on the router synthesized with
+# the slice hierarchy kept (make synth-slices), at the slow corner. The worst
+# path through a port is cut into one segment per block it passes. Each block
+# keeps its own delay on the path plus 40 ps for each of its ports there (port
+# buffer and wire), and these shares are scaled together to fill the period
+# less the uncertainty, while the router's input and output delays at its pins
+# stay as they are. An input takes the later of its own time and its driver's.
+# The east input slice and the east output slice take the worst time over the
+# four torus instances they stand for. A port marked "pin" reaches a router pin
+# and keeps the router's own constraints there.
 set budget(fa_flush_unit,in) {
-   cfg 960  csr_wr_parity 1420  csr_wr_valid 360  ej_room 440
-   flush_src_empty 870  flush_src_pend_spike 580  flush_src_tok_parity 440
-   flush_src_tok_valid 450  flush_src_tok_vc1 390  out_cred_avail 500  rst_n pin
+   cfg 940  csr_wr_parity 1370  csr_wr_valid 230  ej_room 340
+   flush_src_empty 940  flush_src_pend_spike 460  flush_src_tok_parity 450
+   flush_src_tok_valid 490  flush_src_tok_vc1 430  out_cred_avail 410  rst_n pin
 }
 set budget(fa_flush_unit,out) {
-   csr_cur_parity 360  csr_flags 360  csr_router_empty 970  csr_sent 400
-   err 1770  tok_parity 1410  tok_valid 810  tok_vc1 1690
+   csr_cur_parity 520  csr_flags 400  csr_router_empty 1170  csr_sent 810
+   err 1770  tok_parity 1380  tok_valid 810  tok_vc1 1720
 }
 set budget(fa_input_slice,in) {
-   cfg 280  ej_room 440  grant_grant 1360  grant_mark 2290  link_flit pin
-   link_valid pin  link_vc pin  mq_room 440  out_cred_avail 500
-   out_cred_nonmark 570  rst_n pin  table_port_req_be 1610
-   table_port_req_data 1610  table_port_req_valid 890  table_port_req_word 1300
-   table_port_req_write 1720
+   cfg 230  ej_room 390  grant_grant 1460  grant_mark 2250  link_flit pin
+   link_valid pin  link_vc pin  mq_room 390  out_cred_avail 450
+   out_cred_nonmark 520  rst_n pin  table_port_req_be 1520
+   table_port_req_data 1520  table_port_req_valid 940  table_port_req_word 1290
+   table_port_req_write 1660
 }
 set budget(fa_input_slice,out) {
-   err_port 500  err_route 1480  flush_src_empty 750  flush_src_pend_spike 570
-   flush_src_tok_parity 380  flush_src_tok_valid 380  flush_src_tok_vc1 380
-   link_bubble pin  link_credit pin  nom_branch 360  nom_flit 610  nom_pool 360
-   nom_resp 350  nom_slot 410  nom_urgent 680  nom_valid 610  nom_vc 400
-   nom_vc2_wait 1700  table_port_req_ready 600  table_port_rsp_data 690
-   table_port_rsp_valid 350
+   err_port 590  err_route 1320  flush_src_empty 840  flush_src_pend_spike 440
+   flush_src_tok_parity 400  flush_src_tok_valid 430  flush_src_tok_vc1 400
+   link_bubble pin  link_credit pin  nom_branch 210  nom_flit 620  nom_pool 230
+   nom_resp 210  nom_slot 280  nom_urgent 660  nom_valid 600  nom_vc 270
+   nom_vc2_wait 1640  table_port_req_ready 870  table_port_rsp_data 1140
+   table_port_rsp_valid 560
 }
 set budget(fa_input_slice_local,in) {
-   cfg 280  ej_room 440  grant_grant 1330  link_flit 940  link_valid 1550
-   link_vc 510  mq_room 440  out_cred_avail 500  out_cred_nonmark 570  rst_n pin
-   table_port_req_be 1610  table_port_req_data 1610  table_port_req_valid 830
-   table_port_req_word 1300  table_port_req_write 1720
+   cfg 280  ej_room 340  grant_grant 1370  link_flit 830  link_valid 1220
+   link_vc 590  mq_room 360  out_cred_avail 410  out_cred_nonmark 420  rst_n pin
+   table_port_req_be 1520  table_port_req_data 1520  table_port_req_valid 860
+   table_port_req_word 1290  table_port_req_write 1660
 }
 set budget(fa_input_slice_local,out) {
-   err_port 530  err_route 1690  flush_src_empty 820  flush_src_pend_spike 580
-   flush_src_tok_parity 440  flush_src_tok_valid 450  link_credit 870
-   nom_branch 370  nom_flit 620  nom_pool 360  nom_resp 350  nom_slot 420
-   nom_urgent 370  nom_valid 380  nom_vc 400  nom_vc2_wait 1740
+   err_port 620  err_route 1880  flush_src_empty 890  flush_src_pend_spike 450
+   flush_src_tok_parity 450  flush_src_tok_valid 490  link_credit 980
+   nom_branch 210  nom_flit 630  nom_pool 240  nom_resp 210  nom_slot 290
+   nom_urgent 230  nom_valid 230  nom_vc 280  nom_vc2_wait 1670
 }
 set budget(fa_local_slice,in) {
-   cfg 310  csr_wr_parity 1240  csr_wr_valid 1090  ej_tready pin  inj_tdata pin
-   inj_tvalid pin  link_credit 870  minj_flit 350  minj_valid 490  mq_room 440
-   nom_branch 370  nom_flit 620  nom_pool 360  nom_resp 350  nom_slot 420
-   nom_urgent 650  nom_valid 580  rst_n pin  tok_parity 1410  tok_valid 810
+   cfg 340  csr_wr_parity 1250  csr_wr_valid 1140  ej_tready pin  inj_tdata pin
+   inj_tvalid pin  link_credit 980  minj_flit 280  minj_valid 530  mq_room 320
+   nom_branch 210  nom_flit 630  nom_pool 240  nom_resp 210  nom_slot 290
+   nom_urgent 680  nom_valid 640  rst_n pin  tok_parity 1380  tok_valid 810
 }
 set budget(fa_local_slice,out) {
-   csr_inj_hold 360  csr_inj_parity 350  ej_room 440  ej_tdata pin
-   ej_tvalid pin  err 1210  grant_grant 1310  inj_tready pin  link_flit 940
-   link_valid 1550  link_vc 510  minj_ready 760  mq_push_flit 1840
-   mq_push_valid 1730  release_parity pin  release_strobe pin
+   csr_inj_hold 430  csr_inj_parity 490  ej_room 340  ej_tdata pin
+   ej_tvalid pin  err 1220  grant_grant 1360  inj_tready pin  link_flit 830
+   link_valid 1220  link_vc 590  minj_ready 850  mq_push_flit 1870
+   mq_push_valid 1780  release_parity pin  release_strobe pin
 }
 set budget(fa_mgmt,in) {
-   csr_cur_parity 360  csr_flags 360  csr_inj_hold 360  csr_inj_parity 350
-   csr_router_empty 970  csr_sent 400  err_in 1770  minj_ready 760
-   mq_push_flit 1840  mq_push_valid 1730  paddr pin  penable pin  pprot pin
+   csr_cur_parity 520  csr_flags 400  csr_inj_hold 430  csr_inj_parity 490
+   csr_router_empty 1170  csr_sent 810  err_in 1770  minj_ready 850
+   mq_push_flit 1870  mq_push_valid 1780  paddr pin  penable pin  pprot pin
    psel pin  pstrb pin  pwdata pin  pwrite pin  rst_n pin
-   table_port_req_ready 600  table_port_rsp_data 690  table_port_rsp_valid 350
+   table_port_req_ready 870  table_port_rsp_data 1140  table_port_rsp_valid 560
 }
 set budget(fa_mgmt,out) {
-   cfg 280  csr_wr_parity 1240  csr_wr_valid 360  minj_flit 350  minj_valid 490
-   mq_room 440  prdata pin  pready pin  pslverr pin  table_port_req_be 1590
-   table_port_req_data 1590  table_port_req_valid 690  table_port_req_word 1160
-   table_port_req_write 1700
+   cfg 230  csr_wr_parity 1250  csr_wr_valid 230  minj_flit 280  minj_valid 530
+   mq_room 320  prdata pin  pready pin  pslverr pin  table_port_req_be 1520
+   table_port_req_data 1520  table_port_req_valid 740  table_port_req_word 1190
+   table_port_req_write 1660
 }
 set budget(fa_output_slice,in) {
-   cfg 280  link_bubble pin  link_credit pin  link_mark_req pin  nom_branch 370
-   nom_flit 1390  nom_slot 420  nom_urgent 670  nom_valid 620  nom_vc 400
-   nom_vc2_wait 1770  rst_n pin  tok_parity 1570  tok_valid 810  tok_vc1 1740
+   cfg 270  link_bubble pin  link_credit pin  link_mark_req pin  nom_branch 230
+   nom_flit 1370  nom_slot 300  nom_urgent 740  nom_valid 700  nom_vc 290
+   nom_vc2_wait 1720  rst_n pin  tok_parity 1500  tok_valid 810  tok_vc1 1770
    up_mark_ack pin
 }
 set budget(fa_output_slice,out) {
-   err 1810  grant_grant 1270  grant_mark 2240  link_flit pin  link_mark_ack pin
-   link_valid pin  link_vc pin  out_cred_avail 480  out_cred_nonmark 500
+   err 1460  grant_grant 1340  grant_mark 2210  link_flit pin  link_mark_ack pin
+   link_valid pin  link_vc pin  out_cred_avail 380  out_cred_nonmark 400
    up_mark_req pin
 }
 

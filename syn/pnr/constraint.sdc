@@ -24,75 +24,75 @@ set hold_uncertainty 10
 # four torus instances they stand for. A port marked "pin" reaches a router pin
 # and keeps the router's own constraints there.
 set budget(fa_flush_unit,in) {
-   cfg 940  csr_wr_parity 1370  csr_wr_valid 230  ej_room 340
-   flush_src_empty 940  flush_src_pend_spike 460  flush_src_tok_parity 450
-   flush_src_tok_valid 490  flush_src_tok_vc1 430  out_cred_avail 410  rst_n pin
+   cfg 940  csr_wr_parity 1370  csr_wr_valid 220  ej_room 340
+   flush_src_empty 900  flush_src_pend_spike 460  flush_src_tok_parity 450
+   flush_src_tok_valid 490  flush_src_tok_vc1 430  out_cred_avail 390  rst_n pin
 }
 set budget(fa_flush_unit,out) {
-   csr_cur_parity 520  csr_flags 400  csr_router_empty 1170  csr_sent 810
-   err 1770  tok_parity 1380  tok_valid 810  tok_vc1 1720
+   csr_cur_parity 400  csr_flags 370  csr_router_empty 1120  csr_sent 660
+   err 1770  tok_parity 1270  tok_valid 810  tok_vc1 1750
 }
 set budget(fa_input_slice,in) {
-   cfg 230  ej_room 390  grant_grant 1460  grant_mark 2250  link_flit pin
-   link_valid pin  link_vc pin  mq_room 390  out_cred_avail 450
-   out_cred_nonmark 520  rst_n pin  table_port_req_be 1520
+   cfg 240  ej_room 390  grant_grant 1430  grant_mark 2230  link_flit pin
+   link_valid pin  link_vc pin  mq_room 390  out_cred_avail 430
+   out_nonmark_hint 810  rst_n pin  table_port_req_be 1520
    table_port_req_data 1520  table_port_req_valid 940  table_port_req_word 1290
    table_port_req_write 1660
 }
 set budget(fa_input_slice,out) {
-   err_port 590  err_route 1320  flush_src_empty 840  flush_src_pend_spike 440
+   err_port 530  err_route 1320  flush_src_empty 800  flush_src_pend_spike 440
    flush_src_tok_parity 400  flush_src_tok_valid 430  flush_src_tok_vc1 400
-   link_bubble pin  link_credit pin  nom_branch 210  nom_flit 620  nom_pool 230
-   nom_resp 210  nom_slot 280  nom_urgent 660  nom_valid 600  nom_vc 270
-   nom_vc2_wait 1640  table_port_req_ready 870  table_port_rsp_data 1140
-   table_port_rsp_valid 560
+   link_bubble pin  link_credit pin  nom_branch 210  nom_flit 670  nom_pool 230
+   nom_resp 210  nom_slot 270  nom_urgent 650  nom_valid 600  nom_vc 270
+   nom_vc2_wait 1510  table_port_req_ready 890  table_port_rsp_data 1140
+   table_port_rsp_valid 580
 }
 set budget(fa_input_slice_local,in) {
-   cfg 280  ej_room 340  grant_grant 1370  link_flit 830  link_valid 1220
-   link_vc 590  mq_room 360  out_cred_avail 410  out_cred_nonmark 420  rst_n pin
+   cfg 280  ej_room 340  grant_grant 1410  link_flit 830  link_valid 1220
+   link_vc 590  mq_room 360  out_cred_avail 410  out_nonmark_hint 750  rst_n pin
    table_port_req_be 1520  table_port_req_data 1520  table_port_req_valid 860
    table_port_req_word 1290  table_port_req_write 1660
 }
 set budget(fa_input_slice_local,out) {
-   err_port 620  err_route 1880  flush_src_empty 890  flush_src_pend_spike 450
+   err_port 620  err_route 1880  flush_src_empty 850  flush_src_pend_spike 450
    flush_src_tok_parity 450  flush_src_tok_valid 490  link_credit 980
-   nom_branch 210  nom_flit 630  nom_pool 240  nom_resp 210  nom_slot 290
-   nom_urgent 230  nom_valid 230  nom_vc 280  nom_vc2_wait 1670
+   nom_branch 210  nom_flit 670  nom_pool 240  nom_resp 210  nom_slot 290
+   nom_urgent 230  nom_valid 230  nom_vc 280  nom_vc2_wait 1550
 }
 set budget(fa_local_slice,in) {
    cfg 340  csr_wr_parity 1250  csr_wr_valid 1140  ej_tready pin  inj_tdata pin
    inj_tvalid pin  link_credit 980  minj_flit 280  minj_valid 530  mq_room 320
-   nom_branch 210  nom_flit 630  nom_pool 240  nom_resp 210  nom_slot 290
-   nom_urgent 680  nom_valid 640  rst_n pin  tok_parity 1380  tok_valid 810
+   nom_branch 210  nom_flit 670  nom_pool 240  nom_resp 210  nom_slot 290
+   nom_urgent 690  nom_valid 600  rst_n pin  tok_parity 1360  tok_valid 810
 }
 set budget(fa_local_slice,out) {
-   csr_inj_hold 430  csr_inj_parity 490  ej_room 340  ej_tdata pin
-   ej_tvalid pin  err 1220  grant_grant 1360  inj_tready pin  link_flit 830
-   link_valid 1220  link_vc 590  minj_ready 850  mq_push_flit 1870
-   mq_push_valid 1780  release_parity pin  release_strobe pin
+   csr_inj_hold 370  csr_inj_parity 360  ej_room 340  ej_tdata pin
+   ej_tvalid pin  err 1220  grant_grant 1350  inj_tready pin  link_flit 830
+   link_valid 1220  link_vc 590  minj_ready 740  mq_push_flit 1930
+   mq_push_valid 1890  release_parity pin  release_strobe pin
 }
 set budget(fa_mgmt,in) {
-   csr_cur_parity 520  csr_flags 400  csr_inj_hold 430  csr_inj_parity 490
-   csr_router_empty 1170  csr_sent 810  err_in 1770  minj_ready 850
-   mq_push_flit 1870  mq_push_valid 1780  paddr pin  penable pin  pprot pin
+   csr_cur_parity 400  csr_flags 370  csr_inj_hold 370  csr_inj_parity 360
+   csr_router_empty 1120  csr_sent 660  err_in 1770  minj_ready 740
+   mq_push_flit 1930  mq_push_valid 1890  paddr pin  penable pin  pprot pin
    psel pin  pstrb pin  pwdata pin  pwrite pin  rst_n pin
-   table_port_req_ready 870  table_port_rsp_data 1140  table_port_rsp_valid 560
+   table_port_req_ready 890  table_port_rsp_data 1140  table_port_rsp_valid 580
 }
 set budget(fa_mgmt,out) {
-   cfg 230  csr_wr_parity 1250  csr_wr_valid 230  minj_flit 280  minj_valid 530
+   cfg 200  csr_wr_parity 1250  csr_wr_valid 220  minj_flit 280  minj_valid 530
    mq_room 320  prdata pin  pready pin  pslverr pin  table_port_req_be 1520
    table_port_req_data 1520  table_port_req_valid 740  table_port_req_word 1190
    table_port_req_write 1660
 }
 set budget(fa_output_slice,in) {
-   cfg 270  link_bubble pin  link_credit pin  link_mark_req pin  nom_branch 230
-   nom_flit 1370  nom_slot 300  nom_urgent 740  nom_valid 700  nom_vc 290
-   nom_vc2_wait 1720  rst_n pin  tok_parity 1500  tok_valid 810  tok_vc1 1770
+   cfg 270  link_bubble pin  link_credit pin  link_mark_req pin  nom_branch 240
+   nom_flit 1400  nom_slot 300  nom_urgent 730  nom_valid 660  nom_vc 290
+   nom_vc2_wait 1690  rst_n pin  tok_parity 1470  tok_valid 820  tok_vc1 1750
    up_mark_ack pin
 }
 set budget(fa_output_slice,out) {
-   err 1460  grant_grant 1340  grant_mark 2210  link_flit pin  link_mark_ack pin
-   link_valid pin  link_vc pin  out_cred_avail 380  out_cred_nonmark 400
+   err 1470  grant_grant 1350  grant_mark 2210  link_flit pin  link_mark_ack pin
+   link_valid pin  link_vc pin  out_cred_avail 370  out_nonmark_hint 720
    up_mark_req pin
 }
 

@@ -90,7 +90,11 @@ took under a minute. That run was of the tree before the VC2 tests of reset in f
 of contention were added. Those seven tests (two of them seed runs listed as
 known failures) took 1,192 s of test time on one core each in a later run of
 `.ci/run` held to six cores with `taskset -c 2-7`, so on two cores they add
-about ten minutes to the 73, which has not been measured.
+about ten minutes to the 73, which has not been measured. That six-core run,
+of this tree before the three VC2 contention cover points were added, took
+59 minutes and ended with `109 passed, 0 failed` and three known failures,
+while other jobs kept the 8-core machine at a load average of 13 to 20. The
+half-hour aim on eight cores has not been measured on a quiet machine.
 
 | Target | What it does |
 |---|---|

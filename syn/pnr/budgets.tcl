@@ -74,7 +74,7 @@ proc path_boundary {through driver} {
     lset arrivals end [get_property $point arrival]
     set previous [get_full_name $pin]
   }
-  if {$cut eq "" || $cut < 0} {
+  if {$cut eq ""} {
     return ""
   }
 
@@ -96,19 +96,20 @@ proc path_boundary {through driver} {
     set delay [lindex $delays $i]
     if {[lindex $owners $i] eq ""} {
       set fixed [expr {$fixed + $delay}]
-      lappend shares $delay
+      lappend shares [list pin $delay]
     } else {
       set ports [expr {($i > 0) + ($i < $count - 1)}]
       set share [expr {$delay + $ports * $::port_cost}]
       set scaled [expr {$scaled + $share}]
-      lappend shares -$share
+      lappend shares [list block $share]
     }
   }
   set factor [expr {($cycle - $fixed) / $scaled}]
   set time $::uncertainty
-  foreach share [lrange $shares 0 $cut] {
-    if {$share < 0} {
-      set share [expr {-$share * $factor}]
+  foreach entry [lrange $shares 0 $cut] {
+    lassign $entry kind share
+    if {$kind eq "block"} {
+      set share [expr {$share * $factor}]
     }
     set time [expr {$time + $share}]
   }

@@ -7,7 +7,9 @@ it to every output the entry names, and tells the local core when all spikes
 of a timestep have arrived. One instance sits in every tile, and the same
 netlist serves every position of tori from 1x1 to 256x256.
 
-This is version 1.0 of the router. Its `ID` register reads `0x46410100`.
+This is version 1.0 of the router, a pre-release. A release passes `make pnr`,
+and not every block layout of this version has passed it yet (see known
+issues). Its `ID` register reads `0x46410100`.
 
 ```
              north link            south link
@@ -85,21 +87,30 @@ yices, eqy, ccache, gcc and GNU make.
 | `make mutants` | Each row of the mutation table on its own copy of the tree, against its test or eqy proof |
 | `make model` | Murphi models (outside CI, installs rumur) |
 | `make synth` | Stock OpenROAD flow synthesis of the full router and slow-corner timing (outside CI) |
-| `make pnr` | Layout of each unit at full size with the stock OpenROAD flow, and its sign-off check (outside CI) |
-| `make pnr-budgets` | Synthesis of the full router with its unit hierarchy kept, and the arrival and required time of every unit port for the layout budgets (outside CI) |
+| `make pnr` | Layout of each router block at full size with the stock OpenROAD flow at the WC and BC corners, then `make pnr-check` (outside CI). `BLOCK=<name>` lays out one block |
+| `make pnr-check` | Sign-off figures of each block layout. Fails on a missing report or figure, an unparsed line, negative setup or hold slack at either corner, a DRC violation or an unrouted net (outside CI) |
+| `make pnr-budgets` | Boundary time of every block port on the `make synth-slices` netlist, for the layout constraints (outside CI) |
 | `make gatesim` | The `make synth` netlist in one router test (Verilator) and from X through reset (Icarus) (outside CI) |
 
-The full router is about 94,000 cells, past the 40,000 cells that a layout on
-these machines can take. We therefore lay out each unit on its own at full
-size, from one configuration (`syn/pnr/config.mk`) and one SDC
-(`syn/pnr/constraint.sdc`). Yosys with `read_slang` does not accept interface
-ports on the top module, so every unit is laid out inside a thin wrapper in
-`syn/pnr` that only gives it flat ports. Port delays are budgeted from the full
-router synthesized with its unit hierarchy kept (`make pnr-budgets`), because
-the flat `make synth` netlist has no unit boundaries left to time. Only the
-east instance of the input port, route unit and output port is laid out. The
-other instances differ only in port constants, and their budgets are the worst
-over every instance.
+The router is about 95,000 cells with 15 macros, past the 40,000 cells that a
+layout on these machines can take, so its top-level assembly is not laid out
+(see known issues). Each block of the slice hierarchy is laid out on its own
+at full size instead, at the slow (WC) and fast (BC) corners, from one
+configuration (`syn/pnr/config.mk`) and one SDC (`syn/pnr/constraint.sdc`)
+that `BLOCK` selects. The blocks are the east input slice (`fa_input_slice`),
+the local input slice (`fa_input_slice_local`, the same module built for the
+local port), the east output slice (`fa_output_slice`), the local slice
+(`fa_local_slice`), the flush unit (`fa_flush_unit`) and the management unit
+(`fa_mgmt`). The west, north and south input and output slices differ from
+the east ones only in their port constants, which pick bits of the
+configuration, nomination, grant and token vectors and the straight, turn and
+U-turn rules. The east slices therefore stand for all four torus instances,
+and their port budgets are the worst over the four. Yosys with `read_slang`
+does not accept interface ports on the top module, so every block is laid out
+inside a thin wrapper in `syn/pnr` that only gives it flat ports (the local
+input slice uses the input slice wrapper). The port delays are budgeted from
+the router synthesized with the slice hierarchy kept (`make pnr-budgets` on
+the `make synth-slices` netlist), as the SDC describes.
 
 ## Measured results
 
@@ -119,21 +130,20 @@ by the make target named beside it.
 | Mutation table, 30 deliberate test bugs | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` before the bench wrapper change, not rerun on this tree (see known issues) | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
-| Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met. 6 of 8 units routed with no DRC violation and no unrouted net, each missing WC setup (-34.5 ps to -167.4 ps). `fa_mc_alloc` and `fa_input_port` not routed (see the table below and known issues) | `make pnr` |
+| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met. 4 of 6 blocks routed with no DRC violation, no unrouted net and no negative setup or hold slack at either corner. `fa_input_slice` did not finish detailed routing and `fa_input_slice_local` has not been laid out (see known issues) | `make pnr` |
 
-Unit layouts, each from `make pnr UNIT=<unit>` with the budgets of
-`make pnr-budgets`, read by `make pnr-check` (slack in ps):
+Block layouts, each from `make pnr BLOCK=<block>` and read by `make pnr-check`
+(slack in ps against the block's budgets, cells without fillers and tap cells,
+area of the die):
 
-| Unit | Cells | WC setup | BC setup | WC hold | BC hold | DRC | Unrouted |
-|---|---|---|---|---|---|---|---|
-| `fa_mc_alloc` | 20,164 after synthesis | -150.0 after global route | - | - | +21.0 after global route | not routed | - |
-| `fa_input_port` | 18,833 after synthesis | -231.7 after global route | - | - | +0.6 after global route | not routed | - |
-| `fa_route_unit` (with its macro) | 1,669 | -34.5 | +12.2 | +39.2 | +6.7 | 0 | 0 |
-| `fa_crossbar` | 2,890 | -54.7 | +40.0 | +60.0 | +60.0 | 0 | 0 |
-| `fa_output_port` | 838 | -52.8 | +94.8 | +31.3 | +18.6 | 0 | 0 |
-| `fa_flush_unit` | 758 | -87.1 | +66.1 | +31.3 | +25.0 | 0 | 0 |
-| `fa_local_port` | 2,242 | -72.1 | +34.6 | +22.9 | +21.3 | 0 | 0 |
-| `fa_mgmt` | 14,955 | -167.4 | -11.5 | +39.5 | +18.1 | 0 | 0 |
+| Block | Cells | Macros | Area (µm²) | WC setup | BC setup | WC hold | BC hold | DRC | Unrouted |
+|---|---|---|---|---|---|---|---|---|---|
+| `fa_input_slice` (east, with its three macros) | not finished | - | - | - | - | - | - | - | - |
+| `fa_input_slice_local` (with its three macros) | not laid out | - | - | - | - | - | - | - | - |
+| `fa_output_slice` (east) | 2,068 | 0 | 1,314 | +35.0 | +215.5 | +35.5 | +26.6 | 0 | 0 |
+| `fa_local_slice` | 3,821 | 0 | 1,987 | +30.9 | +195.0 | +33.5 | +23.2 | 0 | 0 |
+| `fa_flush_unit` | 690 | 0 | 217 | +51.4 | +178.3 | +34.9 | +19.7 | 0 | 0 |
+| `fa_mgmt` | 13,296 | 0 | 4,338 | +21.4 | +107.5 | +44.3 | +22.2 | 0 | 0 |
 
 The synthesis figure has ideal clocks and no wire load. The line and branch
 figures count Verilator's points (a line point is a block of statements, a
@@ -182,29 +192,36 @@ the suite, and `make ci` lists it without counting it.
   cover modules have no points for them yet, and `make coverage` has not been
   run with these tests. The bubble returned to the dateline output in
   `router.vc2_mark` comes from the peer model, not from a downstream router.
-- The allocation cycle does not fit 2.5 ns when the units keep their
-  boundaries, so no unit layout meets its budget. With the unit hierarchy
-  kept, the synthesized router has a worst setup slack of -465 ps at the slow
-  corner (`make pnr-budgets`), against +299 ps for the flat netlist of
-  `make synth`, which optimizes across the units. The path runs from the input
-  port's slot state and the flush unit's token choice through the allocator,
-  the slot read and the crossbar into registers of the output port, the local
-  port and the management unit. The budgets ask every unit on it to be about
-  16% faster than its synthesized share, and the layouts miss by 35 to 232 ps
-  at WC (`fa_mgmt` also by 11.5 ps at BC). Closing it needs pipelining inside
-  the allocation cycle, which changes the three-cycle hop or the credit timing
-  and has not been done. The figures are the best of two layout attempts per
-  unit, except `fa_mgmt`, laid out once with these budgets, and
-  `fa_mc_alloc`, whose attempt with them was stopped in detailed routing.
-- `fa_route_unit` misses WC setup by 34.5 ps on the feedthrough from
-  `route_rq_valid` to `route_rq_take`. That path has 1,076 ps of slack in the
-  router, but the proportional budget leaves the unit a 60 ps window, less
-  than its two port buffers and one gate.
-- `fa_mc_alloc` (20,164 cells) and `fa_input_port` (18,833 cells) have not
-  been routed. Detailed routing of `fa_mc_alloc` left 12,471 violations after
-  its first pass (about 25 minutes a pass) and was stopped, and that of
-  `fa_input_port` was stopped with 3,770 violations after its first pass.
-  Their figures in the table are from global routing.
+- The router's top-level assembly is not laid out. The router is about
+  95,000 cells with 15 macros, past what a layout on these machines can take,
+  and an assembly of the laid-out blocks with the flow's hierarchical option
+  has not been tried. The block layouts show that each block meets its share
+  of the cycle, not that the router meets 400 MHz after layout. The wires
+  between the blocks are covered only by the 40 ps that the budgets keep for
+  each block port on a path, an estimate rather than a figure from an
+  assembled router.
+- The block layouts take the port delays of their neighbours from the clock
+  arrival at one register of the block itself, which assumes that the
+  router's clock tree reaches the registers of every block with the same
+  insertion delay at each corner. The skew between that register and the rest
+  of the block, and between blocks, is covered only by the clock uncertainty
+  (50 ps for setup, 10 ps for hold).
+- The router pins keep the router's own port delays against the router clock
+  pin (500 ps maximum, 50 ps minimum), which give no credit for the clock tree
+  that launches the neighbour's link register. Hold repair therefore pads
+  every link input of an input slice on its way into the slot memory, whose
+  hold time is 50 ps, and the east input slice took 1,168 hold buffers at
+  clock tree synthesis (`make pnr`).
+- `fa_input_slice` has not finished its layout. Its run reached detailed
+  routing with a WC setup slack of +8.8 ps after global routing and no hold
+  violation left by repair, and detailed routing had 640 violations left after
+  three passes (30, 30 and 20 minutes beside other builds on the shared
+  machine) when it was stopped. Its figures are therefore not in the table,
+  and a run to the end is still needed.
+- `fa_input_slice_local` has not been laid out. Its run takes about as long as
+  that of the east input slice, more than two hours on the shared 8-core
+  machine beside other builds, and it has not been started. Its budgets are in
+  the SDC.
 - `router.disable_after_nomination` fails on the router RTL with the
   one-stage allocator (`fa_mc_alloc`). When a port is disabled
   at the edge that ends cycle 1 of a flit held in its input, that flit still
@@ -213,17 +230,10 @@ the suite, and `make ci` lists it without counting it.
   removed and counted as specified. The two-stage allocator is to stop the
   grant in that cycle (see "Allocation" in the architecture), and the test is
   listed as known until it passes there.
-- The unit layouts buffer every port, as the stock flow does, which adds
-  about 45 ps per unit crossing that the full router would not have. The
-  maximum port delays credit 40 ps of the neighbouring unit's clock insertion
-  delay. The input port is repaired with no hold margin, the other units with
-  20 ps.
 - `make gatesim` was last passed before the testbenches moved the router
   behind the bench wrapper `fa_tb_router_block`. The wrapper has since been
   changed so that the netlist build accepts it, but `gatesim-router` has not
   finished a run on this tree.
-- The minimum input delay of the unit layouts is an estimate of the launching
-  clock tree (120 ps), not a figure taken from a layout of the full router.
 - `make model` took 8 min 0 s (479 s) in one run, timed with `/usr/bin/time`
   and pinned to two cores with `taskset -c 6,7`, while other builds ran on this
   8-core machine. The load average was 12.4 before the run and 17.8 after it.

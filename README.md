@@ -130,7 +130,7 @@ by the make target named beside it.
 | Mutation table, 30 deliberate test bugs | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` before the bench wrapper change, not rerun on this tree (see known issues) | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
-| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met. 4 of 6 blocks routed with no DRC violation, no unrouted net and no negative setup or hold slack at either corner. `fa_input_slice` did not finish detailed routing and `fa_input_slice_local` has not been laid out (see known issues) | `make pnr` |
+| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met. 5 of 6 blocks routed with no DRC violation, no unrouted net and no negative setup or hold slack at either corner. `fa_input_slice_local` has not been laid out (see known issues) | `make pnr` |
 
 Block layouts, each from `make pnr BLOCK=<block>` and read by `make pnr-check`
 (slack in ps against the block's budgets, cells without fillers and tap cells,
@@ -138,7 +138,7 @@ area of the die):
 
 | Block | Cells | Macros | Area (µm²) | WC setup | BC setup | WC hold | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|
-| `fa_input_slice` (east, with its three macros) | not finished | - | - | - | - | - | - | - | - |
+| `fa_input_slice` (east, with its three macros) | 16,243 | 3 | 11,776 | +8.4 | +92.5 | +52.7 | +18.4 | 0 | 0 |
 | `fa_input_slice_local` (with its three macros) | not laid out | - | - | - | - | - | - | - | - |
 | `fa_output_slice` (east) | 2,068 | 0 | 1,314 | +35.0 | +215.5 | +35.5 | +26.6 | 0 | 0 |
 | `fa_local_slice` | 3,821 | 0 | 1,987 | +30.9 | +195.0 | +33.5 | +23.2 | 0 | 0 |
@@ -212,16 +212,10 @@ the suite, and `make ci` lists it without counting it.
   every link input of an input slice on its way into the slot memory, whose
   hold time is 50 ps, and the east input slice took 1,168 hold buffers at
   clock tree synthesis (`make pnr`).
-- `fa_input_slice` has not finished its layout. Its run reached detailed
-  routing with a WC setup slack of +8.8 ps after global routing and no hold
-  violation left by repair, and detailed routing had 640 violations left after
-  three passes (30, 30 and 20 minutes beside other builds on the shared
-  machine) when it was stopped. Its figures are therefore not in the table,
-  and a run to the end is still needed.
 - `fa_input_slice_local` has not been laid out. Its run takes about as long as
-  that of the east input slice, more than two hours on the shared 8-core
-  machine beside other builds, and it has not been started. Its budgets are in
-  the SDC.
+  that of the east input slice, which took about 2 h 20 min on the shared
+  8-core machine beside other builds, and it has not been started. Its budgets
+  are in the SDC.
 - `router.disable_after_nomination` fails on the router RTL with the
   one-stage allocator (`fa_mc_alloc`). When a port is disabled
   at the edge that ends cycle 1 of a flit held in its input, that flit still

@@ -7,25 +7,29 @@ it to every output the entry names, and tells the local core when all spikes
 of a timestep have arrived. One instance sits in every tile, and the same
 netlist serves every position of tori from 1x1 to 256x256.
 
-This is version 1.0 of the router. Its `ID` register reads `0x46410100`.
+This is version 1.1 of the router, a pre-release. A release passes `make pnr`,
+and not every block layout of this version passes it yet (see known issues).
+Its `ID` register reads `0x46410181`.
 
 ```
-             north link            south link
-                 |                     |
-   west  +-------v---------------------v-------+  east
-   link ->| input port -> route unit (table)   |-> link
-          |     |  slot pools, 8 flits per VC  |
-          |     v                              |
-          | multicast allocator -> crossbar ---+--> output ports (credits,
-          |     ^            flush unit -------+     link registers, VC2 mark)
-          |     |                              |
-          | local port: injection, ejection,   |
-          |             release                |
-          | management: APB4, remote access,   |
-          |             error counters         |
-          +------------------------------------+
-              |  AXI4-Stream in/out, release  |  APB4
-                         neuro-core
+   links in x4            local port (core beats, management flits)
+        |                     |
+   +----v---------------------v-------------------------+
+   | input slice x5: input port, 3 pools of 8 slots in  |--> credits
+   |   2 slot memory banks, route unit with its table,  |    upstream
+   |   input stage of the allocator (2 nominations)     |
+   +----------------------------------------------------+
+        | nominations, slot memory read data    ^ grants
+        v                                       |
+   +------------------------+   +-------------------------------+
+   | output slice x4:       |   | local slice: output stage,    |
+   |   output stage, column,|   |   column, ejection, release,  |
+   |   output port          |   |   injection                   |
+   +------------------------+   +-------------------------------+
+        |          ^ tokens         |  AXI4-Stream, release
+    links out  +------------+   management unit: APB4, remote
+               | flush unit |   access, error counters
+               +------------+
 ```
 
 ## Features
@@ -38,8 +42,10 @@ This is version 1.0 of the router. Its `ID` register reads `0x46410100`.
 - Route table of 4,096 five-bit output masks per input, in one
   `fakeram7_2048x39` macro each, writable per entry at any time.
 - Turn, U-turn, dateline and disabled-port checks with per-branch counting.
-- Separable multicast allocation where a blocked branch never holds its
-  siblings, with a round-robin pointer per output and VC.
+- Multicast allocation over two cycles. Each input keeps its flits in two
+  `fakeregfile_64x64` slot memory banks and nominates up to two slots per
+  cycle toward disjoint outputs. Each output grants one nomination by round
+  robin over VCs and inputs. A blocked branch never holds its siblings.
 - Hardware flush of timesteps: flush tokens, per-channel flags, a release
   strobe per step, and a hold of the core that keeps the fabric within two
   steps.
@@ -59,9 +65,9 @@ register header for software is [sw/fa_regs.h](sw/fa_regs.h).
 | Folder | Contents |
 |---|---|
 | `rtl/` | Synthesizable RTL (`fa_router.f`), bound checkers and cover modules (`fa_chk.f`) |
-| `dv/` | Reference model in C (`dv/ref`), testbenches (`dv/tb`), macro simulation model, test list, coverage report, mutation table |
+| `dv/` | Reference model in C (`dv/ref`), cycle model of the allocator, testbenches (`dv/tb`), macro simulation models, test list, coverage report, mutation table |
 | `formal/` | SymbiYosys harness and proofs on the reduced three-port router |
-| `model/` | Murphi models of the flush protocol and of VC2 flow control |
+| `model/` | Murphi models of the flush protocol, the flush pipeline and VC2 flow control |
 | `syn/` | Elaboration script, synthesis and layout configurations, constraints |
 | `sw/` | C register header |
 | `doc/` | Specification, architecture, design review |
@@ -75,6 +81,18 @@ through `.ci/run`, which installs the Debian packages it needs. The tools
 needed are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
 yices, eqy, ccache, gcc and GNU make.
 
+`make ci` takes its job count from `nproc`, so it uses the cores it is given,
+including a `taskset` mask. The bench builds share one pool of make jobs, the
+tests run side by side, and the mutation rows run under one make whose job
+slots their rebuilds share. One run of `.ci/run` on a clean clone of this
+tree with an empty `HOME` took 67 minutes (4,007 s) on this 8-core machine and
+ended with `119 passed, 0 failed` and the known progress proof, while two
+block layouts and a netlist simulation ran beside it (load average 6 to 14).
+The bench builds took about 22 minutes, the tests 15, `make formal` 3 and
+`make mutants` 26. The half-hour aim on eight cores was not met on the loaded
+machine and has not been measured on a quiet one, and the two-core time of
+this tree has not been measured (see known issues).
+
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build with its checkers |
@@ -82,24 +100,36 @@ yices, eqy, ccache, gcc and GNU make.
 | `make test` | Reference model self-test, unit and top-level testbenches, every test from a random initial state seeded from its name |
 | `make coverage` | `make test` with the single-router and unit benches built for coverage, then line, branch and cover point figures from that run |
 | `make formal` | SymbiYosys proofs on the reduced three-port router, one line per property, and the harness's reachability covers |
-| `make mutants` | Each row of the mutation table on its own copy of the tree, against its test or eqy proof |
+| `make mutants` | Each row of the mutation table on its own copy of the tree, against its test or eqy proof. A row's bench is rebuilt from the objects of the test bench, recompiling only the generated files that its fault changes |
 | `make model` | Murphi models (outside CI, installs rumur) |
-| `make synth` | Stock OpenROAD flow synthesis of the full router and slow-corner timing (outside CI) |
-| `make pnr` | Layout of each unit at full size with the stock OpenROAD flow, and its sign-off check (outside CI) |
-| `make pnr-budgets` | Synthesis of the full router with its unit hierarchy kept, and the arrival and required time of every unit port for the layout budgets (outside CI) |
+| `make alloc-model` | Cycle model of the two-stage allocator under the saturation load, seeds 1 to 3 (outside CI) |
+| `make synth` | Stock OpenROAD flow synthesis of the flat router and slow-corner timing (outside CI) |
+| `make synth-slices` | The same synthesis with the slice hierarchy kept, and the critical path of each pipeline cycle (outside CI) |
+| `make pnr` | Layout of each block at full size with the stock OpenROAD flow at both corners, then `make pnr-check` (`BLOCK=<name>` for one block) (outside CI) |
+| `make pnr-check` | Sign-off check of the layout reports: every figure present and parsed, no negative slack, no DRC violation, no unrouted net |
+| `make pnr-budgets` | Boundary time of every block port on the `make synth-slices` netlist, for the layout budgets (outside CI) |
 | `make gatesim` | The `make synth` netlist in one router test (Verilator) and from X through reset (Icarus) (outside CI) |
 
-The full router is about 94,000 cells, past the 40,000 cells that a layout on
-these machines can take. We therefore lay out each unit on its own at full
-size, from one configuration (`syn/pnr/config.mk`) and one SDC
-(`syn/pnr/constraint.sdc`). Yosys with `read_slang` does not accept interface
-ports on the top module, so every unit is laid out inside a thin wrapper in
-`syn/pnr` that only gives it flat ports. Port delays are budgeted from the full
-router synthesized with its unit hierarchy kept (`make pnr-budgets`), because
-the flat `make synth` netlist has no unit boundaries left to time. Only the
-east instance of the input port, route unit and output port is laid out. The
-other instances differ only in port constants, and their budgets are the worst
-over every instance.
+The full router is about 80,000 cells with 15 macros, past the 40,000 cells
+that a layout on these machines can take, so it is laid out block by block at
+full size from one configuration (`syn/pnr/config.mk`, the block chosen by
+`BLOCK`) and one SDC (`syn/pnr/constraint.sdc`). The blocks are the east input
+slice, the local input slice (the same wrapper built for the local port), the
+east output slice, the local slice, the flush unit and the management unit.
+The other three torus input and output slices differ from the east ones only
+in port constants, which pick bits of the configuration and token vectors and
+the turn rules, and every port budget of the east slices is the worst over
+the four instances they stand for. Yosys with `read_slang` does not accept
+interface ports on the top module, so each block is laid out inside a thin
+wrapper in `syn/pnr` that gives it flat ports. The port delays come from the
+router synthesized with the slice hierarchy kept (`make pnr-budgets` on the
+`make synth-slices` netlist), and the SDC states the clock uncertainty (50 ps
+for setup, 10 ps for hold) and takes every block port delay from the clock
+arrival at a register of the block, so that the same clock insertion delay is
+assumed at every block. Each port has a minimum and a maximum delay, the link
+pins included. The router's top-level assembly, which places the blocks and
+routes between them, is not laid out, because it would take the whole router
+at once.
 
 ## Measured results
 
@@ -109,184 +139,151 @@ by the make target named beside it.
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Hop latency, idle router, every input to every output, every multicast branch | 3 cycles | 3 cycles for every pair, local to local included | `make test` (`router.latency`) |
-| Output busy under saturation, weighted single-destination traffic | at least 70% on every output | east 82.1%, west 82.2%, north 88.2%, south 89.1%, local 86.0% (seed 1). Seeds 2 and 3, run by hand on the same bench with `+seed=`: lowest output 82.8% and 81.1% | `make test` (`router.saturation`) |
+| Output busy under saturation, weighted single-destination traffic | at least 70% on every output | east 87.5%, west 89.1%, north 96.4%, south 97.3%, local 96.9% (seed 1). Lowest output 86.6% (west) with seed 2 and 86.1% (west) with seed 3 | `make test` (`router.saturation` seeds 1, 2 and 3) |
 | Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | 46 cycles against a bound of 50 (longest path 14 links) | `make test` (`torus.release_latency`) |
-| Clock, ASAP7 slow corner, after synthesis | 400 MHz (2.5 ns) | worst setup slack 299 ps, no negative slack, 95,027 cells | `make synth` |
-| Line coverage of the RTL | at least 90% | 98.6% (275 of 279 points) | `make coverage` |
+| Clock, ASAP7 slow corner, flat synthesis | 400 MHz (2.5 ns), no negative slack | worst setup slack +258.6 ps, no negative slack, 79,654 cells, 29,117 um2 | `make synth` |
+| Clock, ASAP7 slow corner, synthesis with the slice hierarchy kept | at least +250 ps worst setup slack | not met. +172.8 ps (see known issues) | `make synth-slices` |
+| Line coverage of the RTL | at least 90% | 99.6% (275 of 276 points) | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 96.9% (281 of 290 points) | `make coverage` |
-| Cover points of the test plan | every point hit | not met. 121 of 122 hit, `c_reset_output_east` missed (see known issues) | `make coverage` |
-| Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved. Progress fails (see known issues) | `make formal` |
-| Mutation table, 30 deliberate test bugs | every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
-| Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` before the bench wrapper change, not rerun on this tree (see known issues) | `make gatesim` (`gatesim-router`) |
+| Cover points of the test plan | every point hit | 126 of 126 hit | `make coverage` |
+| Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved, reachability covers reached. Progress not closed (see known issues) | `make formal` |
+| Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
+| Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
-| Layout per unit, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met. 6 of 8 units routed with no DRC violation and no unrouted net, each missing WC setup (-34.5 ps to -167.4 ps). `fa_mc_alloc` and `fa_input_port` not routed (see the table below and known issues) | `make pnr` |
+| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met. 5 of 6 blocks routed with no DRC violation, no unrouted net and no negative setup or hold slack at either corner, on the RTL before the entering room hint. `fa_input_slice_local` has not been laid out (see known issues) | `make pnr` |
 
-Unit layouts, each from `make pnr UNIT=<unit>` with the budgets of
-`make pnr-budgets`, read by `make pnr-check` (slack in ps):
+Block layouts, each from `make pnr BLOCK=<block>` and read by `make pnr-check`
+(slack in ps against the block's budgets, cells without fillers and tap cells,
+area of the die). They were run on the RTL and budgets of the tree before the
+entering room hint of the output slices (design review P11), which added one
+port to the input and output slice wrappers and changed the budgets a little
+(see known issues).
 
-| Unit | Cells | WC setup | BC setup | WC hold | BC hold | DRC | Unrouted |
-|---|---|---|---|---|---|---|---|
-| `fa_mc_alloc` | 20,164 after synthesis | -150.0 after global route | - | - | +21.0 after global route | not routed | - |
-| `fa_input_port` | 18,833 after synthesis | -231.7 after global route | - | - | +0.6 after global route | not routed | - |
-| `fa_route_unit` (with its macro) | 1,669 | -34.5 | +12.2 | +39.2 | +6.7 | 0 | 0 |
-| `fa_crossbar` | 2,890 | -54.7 | +40.0 | +60.0 | +60.0 | 0 | 0 |
-| `fa_output_port` | 838 | -52.8 | +94.8 | +31.3 | +18.6 | 0 | 0 |
-| `fa_flush_unit` | 758 | -87.1 | +66.1 | +31.3 | +25.0 | 0 | 0 |
-| `fa_local_port` | 2,242 | -72.1 | +34.6 | +22.9 | +21.3 | 0 | 0 |
-| `fa_mgmt` | 14,955 | -167.4 | -11.5 | +39.5 | +18.1 | 0 | 0 |
+| Block | Cells | Macros | Area (um2) | WC setup | BC setup | WC hold | BC hold | DRC | Unrouted |
+|---|---|---|---|---|---|---|---|---|---|
+| `fa_input_slice` (east, with its three macros) | 16,243 | 3 | 11,776 | +8.4 | +92.5 | +52.7 | +18.4 | 0 | 0 |
+| `fa_input_slice_local` (with its three macros) | not laid out | - | - | - | - | - | - | - | - |
+| `fa_output_slice` (east) | 2,068 | 0 | 1,314 | +35.0 | +215.5 | +35.5 | +26.6 | 0 | 0 |
+| `fa_local_slice` | 3,821 | 0 | 1,987 | +30.9 | +195.0 | +33.5 | +23.2 | 0 | 0 |
+| `fa_flush_unit` | 690 | 0 | 217 | +51.4 | +178.3 | +34.9 | +19.7 | 0 | 0 |
+| `fa_mgmt` | 13,296 | 0 | 4,338 | +21.4 | +107.5 | +44.3 | +22.2 | 0 | 0 |
 
-The synthesis figure has ideal clocks and no wire load. The line and branch
+The synthesis figures have ideal clocks and no wire load. The line and branch
 figures count Verilator's points (a line point is a block of statements, a
-branch point one arm of a condition). `make model` checks the flush protocol
-models and the VC2 flow-control model, each with negative variants that must
-fail. Its last run passed all 12 checks: `flush_msgs` (1,668,835 states),
-`flush_pipe` (457,610 states), `vc2_bubble` and its run with two credits, and
-the eight variants, each failing with its expected error. Its time is given
-under known issues.
+branch point one arm of a condition). The cycle model of the allocator
+(`make alloc-model`) fixed the allocator's form before its RTL was written.
+With the shipped rules and two slot memory banks per input it keeps every
+output at least 85.9% busy under the saturation load on seeds 1 to 3, while one
+nomination per input under the same rules leaves the lowest output at 65.4% to
+67.3%. Its figures are in "Throughput" of the specification. `make model` checks the flush protocol
+models, the flush pipeline model and the VC2 flow-control model, each with
+negative variants that must fail. Its last runs are described under known
+issues.
 
 ## Known issues
 
 Each line is an open item with its reason. A test listed as known stays in
 the suite, and `make ci` lists it without counting it.
 
+- The synthesis with the slice hierarchy kept misses its +250 ps target, with
+  a worst setup slack of +172.8 ps at the slow corner (`make synth-slices`).
+  Two attempts were made. The first left +188 ps on a path from an input
+  slice's pending flags through the flush unit's token choice and an output
+  stage's arbiter into the input slice's credit return counter. The second
+  applies a ready token after the output arbiters and took the token choice
+  off that path, but the path from the port enable register of the management
+  unit through its buffer tree, an output stage's arbiter and the grant into
+  the input slice's slot state and return counter then gave +179 ps. The
+  entering room hint of the VC2 handback fix (design review P11) since added a
+  path from the `*_in_mark_ack` pins, with their 500 ps input delay, through
+  the output port into the input stages' pointers, which is the worst path of
+  this tree. The flat synthesis meets 2.5 ns with margin (table above).
 - `formal-progress` fails. On the input and output stages of the reduced
   build, the `search` task of `formal/fa_router.sby` finds a branch waiting
   longer than N = 16 cycles, and its `lasso` task finds a schedule of three
-  cycles, repeating for ever,
-  in which one slot's branch is eligible in every cycle and never leaves while
-  its input is served. The output's round robin pointers and the input
-  stage's bank choices fall into a repeating pattern that always serves
-  another request in the slot's cycles (see "Formal proofs" in the design
-  review). The harness holds the stages' free inputs to rules of the
-  input port and output ports, and the case has not been confirmed on the whole
-  router, where a bounded search did not reach the depth it needs. PDR either
-  finds the counterexample within the task's 120 s limit, after which sby ends
-  with an error because this Yosys release cannot convert the trace, or runs
-  into the limit. `make ci` lists it as known.
+  cycles, repeating for ever, in which one slot's branch is eligible in every
+  cycle and never leaves while its input is served. The output's round robin
+  pointers and the input stage's bank choices fall into a repeating pattern
+  that always serves another request in the slot's cycles (see "Formal
+  proofs" in the design review). The urgent-bank rule of "Allocation" in the
+  architecture was added after that schedule was found, and the `lasso` task
+  then ran into its 480 s limit without a result, so the rule is not shown to
+  close it. The harness holds the stages' free inputs to rules of the input
+  port and output ports, and the case has not been confirmed on the whole
+  router. `make ci` runs the `progress` task for 120 s and lists it as known.
 - The proofs cut the management unit's outputs and hold the configuration at
   symbolic legal values, so the management unit is not covered by them. The
   full-size progress bound of 1,024 cycles in the allocator checker is a
-  simulation check, not a proved figure.
+  simulation check, not a proved figure. That assertion restarts its count
+  whenever a branch loses its room for a cycle, so it cannot catch a branch
+  starved while its room comes and goes.
 - The torus and management benches are built without coverage, because a
   `--hierarchical` Verilator 5.052 build with coverage crashes when it writes
   its data at the end of a run. The line and branch figures come from the
   single-router and unit benches, and the cover points from the single-router
   bench.
-- The coverage figures in the table are from one `make coverage` run of this
-  tree, in which `router.disable_after_nomination`, `mgmt.vc2_one_credit`,
-  `torus.reset_in_flight_vc2` and `torus.reset_in_flight_vc2_ring2` failed
-  and `router.reset_busy_outputs` did not exist yet. A failed test writes no
-  coverage data. After that run the report was changed in two ways, and
-  `dv/coverage/report.sh` run again on the same data gives 99.6% of lines
-  (275 of 276), 96.9% of branches and 125 of 126 cover points. The three
-  line points of `pool_of` in the allocator's input stage are excluded,
-  because Verilator does not count them (see the exclusion file), and the
-  four points of `fa_alloc_in_cov`, which the report had skipped because of
-  their parameter suffix, are now counted. All four are hit.
-- `c_reset_output_east` (a reset while the east link register holds a flit)
-  was hit by the random timing of `router.reset_mid_traffic` with the
-  one-cycle allocator and is missed with the two-stage one.
-  `router.reset_busy_outputs` resets the router in a cycle in which all four
-  torus outputs send, and checks that the outputs stay idle and that traffic
-  afterwards matches the reference model. It was run alone on the coverage
-  build as the test list runs it and passed, and with its data added to that
-  run's the report gives 126 of 126 cover points hit. It has not been part of
-  a whole `make coverage` run.
-- The VC2 contention tests `router.vc2_same_cycle` (VC2 heads of two and
-  three inputs for one output in one cycle), `router.vc2_mark_contention` (an
-  entering head waits for the mark handoff while a straight head takes the
-  mark on the same output) and `router.vc2_response_queue_full` (a response
-  reaches the local output while the responder queue is full) hit the cover
-  points `c_vc2_two_heads` 142 times, `c_vc2_two_nominations` 58,
-  `c_vc2_wait_while_straight` 12 and `c_vc2_response_queue_full` 4 in the
-  `make coverage` run. The first three are in the torus output stages and
-  the last in the local output stage. The bubble returned to the dateline
-  output in `router.vc2_mark` comes from the peer model, not from a
-  downstream router.
-- The allocation cycle does not fit 2.5 ns when the units keep their
-  boundaries, so no unit layout meets its budget. With the unit hierarchy
-  kept, the synthesized router has a worst setup slack of -465 ps at the slow
-  corner (`make pnr-budgets`), against +299 ps for the flat netlist of
-  `make synth`, which optimizes across the units. The path runs from the input
-  port's slot state and the flush unit's token choice through the allocator,
-  the slot read and the crossbar into registers of the output port, the local
-  port and the management unit. The budgets ask every unit on it to be about
-  16% faster than its synthesized share, and the layouts miss by 35 to 232 ps
-  at WC (`fa_mgmt` also by 11.5 ps at BC). Closing it needs pipelining inside
-  the allocation cycle, which changes the three-cycle hop or the credit timing
-  and has not been done. The figures are the best of two layout attempts per
-  unit, except `fa_mgmt`, laid out once with these budgets, and
-  `fa_mc_alloc`, whose attempt with them was stopped in detailed routing.
-- `fa_route_unit` misses WC setup by 34.5 ps on the feedthrough from
-  `route_rq_valid` to `route_rq_take`. That path has 1,076 ps of slack in the
-  router, but the proportional budget leaves the unit a 60 ps window, less
-  than its two port buffers and one gate.
-- `fa_mc_alloc` (20,164 cells) and `fa_input_port` (18,833 cells) have not
-  been routed. Detailed routing of `fa_mc_alloc` left 12,471 violations after
-  its first pass (about 25 minutes a pass) and was stopped, and that of
-  `fa_input_port` was stopped with 3,770 violations after its first pass.
-  Their figures in the table are from global routing.
-- `router.disable_after_nomination` fails on the router RTL with the
-  one-stage allocator (`fa_mc_alloc`). When a port is disabled
-  at the edge that ends cycle 1 of a flit held in its input, that flit still
-  leaves on its torus branch in cycle 3, although the specification discards
-  every flit held in a disabled input. Branches toward a disabled output are
-  removed and counted as specified. The two-stage allocator is to stop the
-  grant in that cycle (see "Allocation" in the architecture), and the test is
-  listed as known until it passes there.
-- The unit layouts buffer every port, as the stock flow does, which adds
-  about 45 ps per unit crossing that the full router would not have. The
-  maximum port delays credit 40 ps of the neighbouring unit's clock insertion
-  delay. The input port is repaired with no hold margin, the other units with
-  20 ps.
-- `make gatesim` was last passed before the testbenches moved the router
-  behind the bench wrapper `fa_tb_router_block`. The wrapper has since been
-  changed so that the netlist build accepts it, but `gatesim-router` has not
-  finished a run on this tree.
-- The minimum input delay of the unit layouts is an estimate of the launching
-  clock tree (120 ps), not a figure taken from a layout of the full router.
-- `make model` took 8 min 0 s (479 s) in one run, timed with `/usr/bin/time`
-  and pinned to two cores with `taskset -c 6,7`, while other builds ran on this
-  8-core machine. The load average was 12.4 before the run and 17.8 after it.
-  `flush_msgs` took 162 s and `flush_pipe` 176 s, counting generation and
-  compilation, against a 300 s limit on each checker run, so both have little
-  margin on a more heavily loaded machine. The VC2 model covers rings of 2 and
-  3 with one credit per link (two on the ring of 2), and treats a disable and
-  enable of a ring as one step with VC2 empty.
+- Verilator 5.052 does not count the arms of a function that is called only
+  with constant arguments in an unrolled loop, so the three line points of
+  `pool_of` in the allocator's input stage stay at zero although the code
+  runs (the local output's cover points depend on its results). They are
+  excluded in `dv/coverage/exclusions.txt` with that reason.
+- The coverage report adds up the hits of a cover point over every instance
+  and test, so one output can make up the whole count of a point. All 12
+  hits of `c_vc2_wait_while_straight` in the run above come from the north
+  output, for example. `router.reset_busy_outputs` was written to hit
+  `c_reset_output_east`, which the random timing of `router.reset_mid_traffic`
+  no longer reaches with the two-stage allocator. It has not been run against
+  a deliberate test bug. The bubble returned to the dateline output in
+  `router.vc2_mark` comes from the peer model, not from a downstream router.
+- The entering room hint (design review P11) lets a VC2 flit waiting to enter
+  be nominated in the cycle of a fresh acknowledgement, so that it can leave
+  on the freed credit in the next cycle. It is nominated there only if its
+  bank picks that output in that cycle, and granted only if the output's VC
+  round robin picks VC2. Heavy spike traffic could miss the window again and
+  again, as the one-cycle allocator could. The handback bound assertion of
+  the output port checker (16 handbacks in a row while a flit waits) would
+  report such a run, and an extreme but legal schedule could also trip it.
+- The VC2 model of `make model` checks that a drain can always finish in some
+  order of its events. The handback livelock depends on the cycle in which
+  the room reaches the input stage, which the message-level model does not
+  follow, so the model could not have found it.
+- Management flits get their next hop without a U-turn check, and the output
+  stages never grant a U-turn, so a neighbour with an inconsistent `SIZE`
+  could hold an input's VC2 head for ever. This was found by reading, and no
+  test runs it.
 - The flush pipeline model `flush_pipe` has one nomination per input, where the
   allocator has one per slot memory bank. It therefore does not check the
   second bank's nomination, the bank order, two departures from one input in a
   cycle or the bank choice of an arriving flit. Its form with both banks
   (`Banks` set to 2) found no error in 1,349,358 states in one run by hand, but
-  took 1,265 s pinned to the same two cores (load average 15.2 before, 19.0
-  after), past the limit. Both forms have fixed output priority, no output or
-  slot pointers, no port disable and upstream spikes on VC0 only. With spikes
-  on VC1 as well, one run by hand of an earlier revision of the model, before
-  the present allocation rules and its east spike count, found no error in
-  1,759,134 states but took 473 s.
+  took 1,265 s pinned to two cores (load average 15.2 before, 19.0 after), past
+  the limit. Both forms have fixed output priority, no output or slot pointers,
+  no urgent banks, no port disable and upstream spikes on VC0 only. With
+  spikes on VC1 as well, one run by hand of an earlier revision of the model,
+  before the present allocation rules and its east spike count, found no error
+  in 1,759,134 states but took 473 s.
+- `make model` has not been timed on a quiet machine. In one run of the
+  present `flush_pipe` with the other models, pinned to two cores with
+  `taskset -c 6,7` while other builds kept the 8-core machine at a load
+  average of 12 to 18, `flush_msgs` took 162 s and `flush_pipe` 176 s
+  (counting generation and compilation), against the 300 s limit of each
+  checker run, and every check passed. In a later run under a load average of
+  13 to 16, `flush_msgs` stopped at its limit after 398 s, with an earlier
+  `flush_pipe`. The run script does not record how many states a model had
+  reached when it was stopped. The VC2 model covers rings of 2 and 3 with one
+  credit per link (two on the ring of 2), and treats a disable and enable of a
+  ring as one step with VC2 empty.
 - Remote writes are posted. Software must keep the outstanding-request rule of
   "Remote access" in the specification. Breaking it can stop VC2, and no test
   runs that case.
 - The reset-in-flight tests check that VC0 and VC1 of every link have all
   their credits out at once at least once in the steps after the rejoin,
-  because a single step does not fill every VC. A credit lost after
-  its VC has filled once in those steps is not caught by that check. VC2 is
-  not checked that way. In `torus.reset_in_flight_vc2` and
+  because a single step does not fill every VC. A credit lost after its VC has
+  filled once in those steps is not caught by that check. VC2 is not checked
+  that way. In `torus.reset_in_flight_vc2` and
   `torus.reset_in_flight_vc2_ring2` a lost VC2 credit shows only where it
   stops remote accesses, so one lost on a link with two credits can pass. The
   log gives the number of links that had all their VC2 credits out at once.
-- The VC2 variants of the reset-in-flight tests give the victim's links
-  longer wires and other credits than the spike-only tests, and run the
-  remote accesses before the reset in waves, so that requests and responses
-  for the victim and through it are on its wires together. In the 2x2 run of
-  `torus.reset_in_flight_vc2_ring2` the four kinds were never there together
-  within the 30,000-cycle search, so that run resets without a response for
-  the victim on its wires (the 2x1 run has one). The testbench predicts a
-  stray response only for a late response that arrives after the drain of
-  the rejoin, and fails the test if a response arrives within 200 cycles of
-  its read's timeout, where the outcome cannot be told. With seed 1 no stray
-  response and no undeliverable management flit occurred, so those
-  predictions have not been exercised.
 - The full-credit check after the rejoin needs spikes waiting at the far end
   of every link. Steps t+1 to t+3 hold the ejection of half the tiles, as on
   a checkerboard, which also holds the tile between the victim and some
@@ -302,14 +299,23 @@ the suite, and `make ci` lists it without counting it.
   the tiles upstream of it keep sending. The check covers every step after
   the rejoin. One diagonal step does not fill every link it holds (the log
   lists the VCs each step left short), so the check relies on the steps
-  together.
-- The search for the reset cycle of the VC2 variants depends on timing. With
-  20 ring spikes per tree in step 2, the 2x1 run of
-  `torus.reset_in_flight_vc2_ring2` with seed 1 found no cycle in which a
+  together, and VC2 is idle in the diagonal steps.
+- The VC2 variants of the reset-in-flight tests give the victim's links
+  longer wires and other credits than the spike-only tests, and run the
+  remote accesses before the reset in waves, so that requests and responses
+  for the victim and through it are on its wires together. The search for
+  that reset cycle depends on timing. With 20 ring spikes per tree in step 2,
+  the 2x1 run of `torus.reset_in_flight_vc2_ring2` found no cycle in which a
   request and a response for the victim were on its wires while spikes were
-  on every link, although the same run with `+trace`, which only reads a few
-  registers more at bring-up, found one. The rings of two therefore carry 80
-  ring spikes per tree in step 2.
+  on every link, so the rings of two now carry 80 ring spikes per tree in
+  step 2. In the 2x2 run the four kinds are never there together within the
+  30,000-cycle search, so that run resets without a response for the victim
+  on its wires (the 2x1 run has one). The testbench predicts a stray response
+  only for a late response that arrives after the drain of the rejoin, and
+  fails the test if a response arrives within 200 cycles of its read's
+  timeout, where the outcome cannot be told. With seed 1 no stray response
+  and no undeliverable management flit occurred, so those predictions have
+  not been exercised.
 - `mgmt.multi_master_*` and `mgmt.write_read_order` catch a read that
   overtakes the same master's earlier write only if that write still waits
   behind another request when the read arrives, which did not happen in
@@ -318,12 +324,51 @@ the suite, and `make ci` lists it without counting it.
   tests lets a read time out, so they miss a new read given a tag still held
   by a timed-out read (`mgmt.late_response` catches it). The design review
   (row S11) gives the runs.
-- `make ci` takes longer than the half-hour aim. One run of `.ci/run` on a
-  clean clone with an empty `HOME` took 51 minutes on this 8-core machine
-  while two unit layouts ran beside it: about 20 minutes for lint, elab, the
-  bench builds, the tests and coverage, 8 minutes for `make formal` (the
-  progress proof runs to its limit) and 22 minutes for `make mutants`. That
-  run predates the diagonal steps of the reset-in-flight tests. Run by hand
-  with `dv/run_tests.sh`, four side by side on a loaded machine, each
-  `torus.reset_in_flight_vc2` run took 577 to 655 s (seeds 1 to 3), against
-  422 s for seed 1 with one other test beside it.
+- A mutation row whose fault changes the number of Verilator's DFG
+  temporaries recompiles its whole bench, because the temporaries are
+  renumbered in the class header and the precompiled header changes with it.
+  In a two-core run of the one-cycle allocator's tree this held for 9 of 27
+  simulated rows, and the router rows among them took 13 to 15 minutes each
+  while other rows built beside them.
+- `make ci` has not been timed on two cores on this tree. A run held to two
+  cores with `taskset -c 0,1` took 73 minutes on the tree of the one-cycle
+  allocator, of which the tests took about 5 minutes. The test list of this
+  tree takes 4,678 s of test time summed over its tests (run side by side on
+  the loaded 8-core machine above), about 3,000 s of it in the reset-in-flight
+  tests, so on two cores `make ci` may run past the 100-minute aim.
+- The block layouts in the table ran on the tree before the entering room
+  hint (design review P11). The hint added the `out_nonmark_hint` port between
+  the output and input slices, a path from the `*_in_mark_ack` pins through
+  the output port into the input stages, and new budgets from
+  `make pnr-budgets` on that tree's `make synth-slices` netlist, which are the
+  ones in the SDC. The east input and output slices and the local input slice
+  have not been laid out with them. The management unit and the flush unit
+  did not change, but their budgets moved by up to 150 ps, and they have not
+  been laid out again either.
+- `fa_input_slice_local` has not been laid out. Its run takes about as long as
+  that of the east input slice, which took about 2 h 20 min on the shared
+  8-core machine beside other builds, and it could not finish before this
+  version was handed over. Its budgets are in the SDC.
+- The east input slice passes WC setup by 8.4 ps only.
+- The router's top-level assembly is not laid out, because the router, about
+  80,000 cells with 15 macros, is past what a layout on these machines can
+  take, and an assembly of the laid-out blocks with the flow's hierarchical
+  option has not been tried. The block layouts show that each block meets its
+  share of the cycle, not that the router meets 400 MHz after layout. The
+  wires between the blocks are covered only by the 40 ps that the budgets keep
+  for each block port on a path, an estimate rather than a figure from an
+  assembled router.
+- The block layouts take the port delays of their neighbours from the clock
+  arrival at one register of the block itself, which assumes that the
+  router's clock tree reaches the registers of every block with the same
+  insertion delay at each corner. The skew between that register and the rest
+  of the block, and between blocks, is covered only by the clock uncertainty
+  (50 ps for setup, 10 ps for hold). The minimum input delay of 15 ps (a
+  neighbour's clock to output time at the fast corner) is assumed, not
+  measured.
+- The router pins keep the router's own port delays against the router clock
+  pin (500 ps maximum, 50 ps minimum), which give no credit for the clock tree
+  that launches the neighbour's link register. Hold repair therefore pads
+  every link input of an input slice on its way into the slot memory, whose
+  hold time is 50 ps, and the east input slice took 1,168 hold buffers at
+  clock tree synthesis (`make pnr`).

@@ -150,23 +150,24 @@ by the make target named beside it.
 | Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
-| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met. 5 of 6 blocks routed with no DRC violation, no unrouted net and no negative setup or hold slack at either corner, on the RTL before the entering room hint. `fa_input_slice_local` has not been laid out (see known issues) | `make pnr` |
+| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met. The output slice, local slice, flush unit and management unit pass at both corners on this tree. The east input slice passed on the tree before the entering room hint and has not finished a layout of this tree, and `fa_input_slice_local` has not been laid out (see known issues) | `make pnr` |
 
 Block layouts, each from `make pnr BLOCK=<block>` and read by `make pnr-check`
 (slack in ps against the block's budgets, cells without fillers and tap cells,
-area of the die). They were run on the RTL and budgets of the tree before the
-entering room hint of the output slices (design review P11), which added one
-port to the input and output slice wrappers and changed the budgets a little
-(see known issues).
+area of the die). Every row but the east input slice was laid out on this
+tree with the budgets in the SDC. The east input slice row is from the tree
+before the entering room hint of the output slices (design review P11), which
+added one port to the input and output slice wrappers and changed the
+budgets.
 
 | Block | Cells | Macros | Area (um2) | WC setup | BC setup | WC hold | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|
-| `fa_input_slice` (east, with its three macros) | 16,243 | 3 | 11,776 | +8.4 | +92.5 | +52.7 | +18.4 | 0 | 0 |
+| `fa_input_slice` (east, with its three macros), tree before the hint | 16,243 | 3 | 11,776 | +8.4 | +92.5 | +52.7 | +18.4 | 0 | 0 |
 | `fa_input_slice_local` (with its three macros) | not laid out | - | - | - | - | - | - | - | - |
-| `fa_output_slice` (east) | 2,068 | 0 | 1,314 | +35.0 | +215.5 | +35.5 | +26.6 | 0 | 0 |
-| `fa_local_slice` | 3,821 | 0 | 1,987 | +30.9 | +195.0 | +33.5 | +23.2 | 0 | 0 |
-| `fa_flush_unit` | 690 | 0 | 217 | +51.4 | +178.3 | +34.9 | +19.7 | 0 | 0 |
-| `fa_mgmt` | 13,296 | 0 | 4,338 | +21.4 | +107.5 | +44.3 | +22.2 | 0 | 0 |
+| `fa_output_slice` (east) | 2,048 | 0 | 1,360 | +56.3 | +134.1 | +36.5 | +25.6 | 0 | 0 |
+| `fa_local_slice` | 3,819 | 0 | 1,987 | +24.1 | +192.4 | +33.2 | +24.1 | 0 | 0 |
+| `fa_flush_unit` | 690 | 0 | 217 | +51.4 | +168.3 | +34.9 | +19.7 | 0 | 0 |
+| `fa_mgmt` | 13,353 | 0 | 4,338 | +4.1 | +82.0 | +38.6 | +21.1 | 0 | 0 |
 
 The synthesis figures have ideal clocks and no wire load. The line and branch
 figures count Verilator's points (a line point is a block of statements, a
@@ -336,20 +337,19 @@ the suite, and `make ci` lists it without counting it.
   tree takes 4,678 s of test time summed over its tests (run side by side on
   the loaded 8-core machine above), about 3,000 s of it in the reset-in-flight
   tests, so on two cores `make ci` may run past the 100-minute aim.
-- The block layouts in the table ran on the tree before the entering room
-  hint (design review P11). The hint added the `out_nonmark_hint` port between
-  the output and input slices, a path from the `*_in_mark_ack` pins through
-  the output port into the input stages, and new budgets from
-  `make pnr-budgets` on that tree's `make synth-slices` netlist, which are the
-  ones in the SDC. The east input and output slices and the local input slice
-  have not been laid out with them. The management unit and the flush unit
-  did not change, but their budgets moved by up to 150 ps, and they have not
-  been laid out again either.
-- `fa_input_slice_local` has not been laid out. Its run takes about as long as
-  that of the east input slice, which took about 2 h 20 min on the shared
-  8-core machine beside other builds, and it could not finish before this
-  version was handed over. Its budgets are in the SDC.
-- The east input slice passes WC setup by 8.4 ps only.
+- The input slices have not finished a layout of this tree. The entering room
+  hint (design review P11) added the `out_nonmark_hint` port between the
+  output and input slices and a path from the `*_in_mark_ack` pins through
+  the output port into the input stages, and the budgets in the SDC come from
+  `make pnr-budgets` on this tree's `make synth-slices` netlist. The east
+  input slice passed on the tree before the hint (table above), and its run
+  on this tree and the first run of `fa_input_slice_local` were still in
+  detailed routing (about 5,000 violations after the first pass, each pass
+  taking 20 to 30 minutes) when this version was handed over. The local input
+  slice is the same module built for the local port, and its budgets are in
+  the SDC.
+- The east input slice passed WC setup by 8.4 ps only on the tree before the
+  hint, and the management unit passes it by 4.1 ps on this tree.
 - The router's top-level assembly is not laid out, because the router, about
   80,000 cells with 15 macros, is past what a layout on these machines can
   take, and an assembly of the laid-out blocks with the flow's hierarchical

@@ -243,89 +243,158 @@ responder queue entry for a management request to the local output. A
 management response needs no room, because the management unit consumes it on
 arrival. Allocation is separable, input first, and pipelined over two cycles.
 
+We sort the branches of an input by the resource they use. The branches of an
+input's slots to output o that need room of the same kind there form a group
+(o, v). At a torus output v is the VC the branch takes there. At the local
+output there are two groups, spikes of both pools (they share the ejection
+queue, and we call the group VC0) and management flits (VC2). All branches of
+a group have room in the same cycles, because room depends only on the
+output, the group and the input. On VC2 only the head of the pool is shown, so
+a VC2 group has one slot at most.
+
+Both stages choose with the same arbiter, a least-recently-used matrix. It
+keeps one bit for each pair of requesters that says which of the two is
+above. The winner is the requester that asks and has no asking requester above
+it, and when the arbiter is moved the winner goes below all others. A
+requester that asks and loses is therefore beaten only by one above it, which
+then drops below it, and the requesters above it become fewer until it wins.
+This holds however rarely it asks. A round-robin pointer that moves past the
+winner does not give it, because it can pass over a requester in every cycle
+in which that one does not ask.
+
+Input stage
+~~~~~~~~~~~
+
 The input stage of each input works in cycle 1 (``fa_alloc_in``, in the input
 slice). Its candidates are the routed slots with a pending branch that has
 room, including the slot routed in this cycle. Room here is read from the
 registered credit counters and queue counts, so it is a hint that may be one
 grant out of date. The one exception is the entering room of a VC2 branch,
 which also counts a mark whose release is acknowledged in this cycle (see
-"Critical bubble on VC2"). The bank that goes first picks the first output with a
-candidate of its bank from its output pointer, then the first VC with a
-candidate there from that output's VC pointer, then the first candidate slot of
-that VC from the slot pointer of that output and VC. The VC is the one the
-branch takes at that output, the pool at the local output. Keeping the turns of
-each VC apart matters when one VC has room only now and then. A shared slot
-pointer moved past that VC's slots whenever it had none, and a slot of that VC
-behind freshly refilled lower ones waited without bound (found by the allocator
-testbench). It nominates that slot
-with every branch that has room. The other bank does the same among its own
-slots, after removing the outputs the first bank nominated, so the two
-nominations name disjoint outputs. On VC2 only the head is a candidate, so
-management keeps its order. Both nominations are registered, and their slots
-address the two slot memories.
+"Critical bubble on VC2").
 
-Which bank goes first is a register of the input stage. The second bank's
-outputs that the first bank took are kept with the nomination, and when the
-first bank is granted one of them, the order swaps for the nominations that
-follow. A bank kept off a busy output by the other one thus gets it first after
-the other bank has been served there, and neither bank can hold the other off
-an output for longer than one grant (P7).
+Each bank chooses an output among those it has a candidate for, then a group
+at that output, then a slot of that group, and nominates the slot with every
+branch that has room. The output and group choices are arbiters as above, one
+over the five outputs and one over the groups of each output, and both move
+at the nomination. The slot comes from a pointer per group that moves past the
+nominated slot at the nomination, so the bank's next nomination asks for
+another slot while the outcome of this one is still unknown. The bank that
+goes first chooses from all its candidates, and the other bank chooses after
+removing the outputs the first bank nominated, so the two nominations name
+disjoint outputs. Both nominations are registered, and their slots address the
+two slot memories.
+
+Which bank goes first is a register of the input stage. It swaps whenever the
+first bank takes an output for which the second bank has a candidate, so a
+bank kept off an output goes first in its next cycle (P7).
+
+The input stage learns a nomination's outcome at the end of cycle 2. When the
+output the bank chose did not grant it and the branch is still pending, the
+group's slot pointer stops on the slot, and the bank holds that slot for the
+group. While a slot is held it is the bank's only candidate in its group, so
+every nomination of the group by that bank asks for it. The hold ends when the
+branch leaves or is removed. A branch granted by the previous nomination of
+the slot is no longer pending when the outcome arrives, so a repeated
+nomination that its output ignores never starts a hold. Each bank reports its
+holds to the output stages, one flag per group (``hold``).
+
+Output stage
+~~~~~~~~~~~~
 
 The output stage of each output works in cycle 2 (``fa_alloc_out`` in the
-output slice, ``fa_alloc_local`` in the local slice). Among the nominations
-that name its output it keeps those that are live and whose branch has room
-now: the nomination register is valid, the input is enabled and the output is
-enabled, and the branch VC has a credit by the counter as it is in this cycle
-(with the VC2 mark rule), or the queue has an entry. It then picks a VC by
-round robin and an input of that VC by round robin, one pointer per VC (S5),
-and grants it. A flush token or release marker ready for the output takes it
-first, and the output grants nothing in that cycle. The granted flit comes
-from the bank's read port through the output's column, which has ten sources,
-two banks of five inputs. A slot leaves on every output that granted it in the
-same cycle, on its branch VC, and the granted branches clear at the edge.
+output slice, ``fa_alloc_local`` in the local slice). A requester is one bank
+of one input, ten in all, which matches the ten sources of the output's
+column. A requester asks when its nomination names the output, is live and its
+branch has room now: the nomination register is valid, the input and the
+output are enabled, and the branch VC has a credit by the counter as it is in
+this cycle (with the VC2 mark rule), or the queue has an entry. A nomination
+of the slot granted in the previous cycle does not ask.
 
-A bank's slot pointer of the chosen output moves past the nominated slot at
-the nomination, so the bank's next nomination asks for another slot while the
-outcome of this one is still unknown, and the candidates of an output take
-their turns. When the chosen output misses, the pointer goes back to the missed
-slot and stays there, so that slot is asked for in every cycle until the
-output grants it or it stops being a candidate. A slot that came round only in
-every other cycle could be missed for ever by an output that serves its input
-in every other cycle (found by the allocator testbench). A VC2 head leaves the
-slot pointer alone. It would otherwise send
-the pointer of its output past the spike slots in every cycle in which only
-the head has room, and the spikes in the upper slots of a bank, behind freshly
-refilled lower ones, would wait for more than a thousand cycles (found by the
-allocator testbench). The input stage learns the grants at the end of cycle 2
-and moves each bank's pointers. On a grant the output pointer moves past the
-first granted output. On a miss it is set to the first output of the
-nomination, so that output is tried first again. A blocked branch never holds
+The output keeps an arbiter over its groups and one over the ten requesters
+for each group. A group takes part when a requester of it may be granted, the
+group's arbiter picks one of those, and both arbiters move on the grant only. A
+requester that holds a branch of the group, and whose branch has room by the
+counters, reserves the group: a requester below it in the group's arbiter may
+not be granted, even in a cycle in which the holder does not ask. Without the
+reservation, a bank that serves other outputs while its held slot has room
+would ask only in the cycle after another input took the credit, and this can
+repeat for ever. A flush token or release marker ready for the output takes it
+first, and the output grants nothing in that cycle.
+
+The granted flit comes from the bank's read port through the output's column.
+A slot leaves on every output that granted it in the same cycle, on its branch
+VC, and the granted branches clear at the edge. A blocked branch never holds
 its siblings or the other slots of its input.
 
-A slot stays a candidate while its outcome is unknown, so an input with a
-single candidate for an output asks for it in every cycle. An output stage
-ignores a nomination of the slot it granted in the previous cycle, because that
-nomination was made before the grant cleared the branch. With more than one
-candidate, the slot pointer that moved at the nomination makes the next
-nomination ask for another slot, and a stream from one input to one output
-fills the output in every cycle. An earlier form of
-the plan kept a nominated slot out of the next cycle's candidates instead. An
-input with one candidate then asked only every other cycle, and two inputs
-asking in every cycle could lock the output's round robin into a pattern that
-never reached it (P6).
+Progress bound
+~~~~~~~~~~~~~~
 
-The round robins of the two stages can still fall into a schedule that
-repeats every few cycles and always serves another request of an output in
-the cycles in which one slot asks. The formal progress search found such
-schedules on the stages, and without the rule below the east input of
-``router.disable_after_nomination`` (seed 1) did not drain in 30,000 cycles
-under full traffic from the other inputs. With it, it drains in every phase of
-seeds 1 to 5. Each bank
-therefore counts the misses of its chosen output in a row. After eight, the
-bank is urgent while that output still has a candidate. It goes first, keeps
-to that output, and marks its nomination urgent, and an output stage that sees
-an urgent nomination chooses among urgent nominations only. The slot then asks
-in every cycle and takes its turn among at most the other urgent inputs.
+We count the cycles in which a pending branch has room and no token or marker
+takes its output in that cycle or the one before. The bound follows from three
+facts, each about one stage.
+
+* A bank with a candidate in a group nominates that group within M of the
+  cycles in which it has one. Each cycle in which it chooses another output
+  puts that output below ours, each nomination of our output with another
+  group puts that group below ours, and a cycle in which the other bank took
+  our output is followed by one in which we go first. Hence M = 2 P V, with P
+  outputs and V groups per output.
+* A holding requester with room that asks is granted by its K-th ask, K = R V
+  for R requesters and V groups. While it holds, its group is granted only to
+  requesters above it, at most R - 1 times, and each of its asks that is not
+  one of those grants can lose only to a group above its own, at most V - 1
+  times between two grants of its group.
+* A group's room is taken only by a send. Thanks to the reservation, a
+  nomination of a held slot in a cycle with room is followed by an ask with
+  room, unless a requester above took the room first, which is one of the R -
+  1 grants above. A held branch thus leaves within K M of its cycles with
+  room.
+
+A branch that is not held may first wait for the bank's hold of its group to
+end, and then for its turn at the slot pointer. All slots of a group have room
+in the same cycles, so the pointer cannot pass over a slot for want of room,
+and a slot is nominated within G nominations of its group, G being the bank's
+slots that can be in one group. Each of those nominations comes within M
+cycles and is granted or starts a hold, so every branch leaves within
+N = (G + 1) M (K + 1) of its cycles with room.
+
+=====================  ===  ===  ===  ===  ===  =======  =====
+Build, output          P    V    R    G    M    K        N
+=====================  ===  ===  ===  ===  ===  =======  =====
+Shipped, torus output  5    3    8    8    30   24       6,750
+Shipped, local output  5    3    10   8    30   20       5,670
+Reduced, torus output  3    3    4    2    18   12       702
+Reduced, local output  3    3    6    2    18   12       702
+=====================  ===  ===  ===  ===  ===  =======  =====
+
+The reduced build is the one of the formal proofs (east, west and local, 2
+slots per VC, so each bank has one slot per pool). R counts the requesters
+that can ask at an output, two banks of each input other than the output's
+own, and the local output also takes the local input. The local output has two
+groups, and we use V = 3 for it anyway. A spike group can hold slots of both
+spike pools (a flit from VC1 turns onto VC0, and the local output takes both
+pools), so G is a bank's share of two pools. A VC2 group holds one head, so
+G = 1 there.
+
+The figures are bounds of the argument and are loose. They assume that
+entering room on VC2 disappears only by a send, as for the other groups.
+While an output serves a mark request, entering room can also disappear
+without a send, and the rules of "Critical bubble on VC2" bound that case,
+not this argument.
+
+As an example, take the shipped build and a spike in slot 5 of the west input
+(bank 1) for east on VC0, while north and south keep east's VC0 busy and east
+gets a credit back only now and then. Bank 1 of west nominates slot 5 and
+misses, because east grants north, and north drops below west bank 1 in
+east's arbiter for VC0. Bank 1 now holds slot 5 for east VC0. Suppose south is
+still above it. The next credit can go to south, and south drops below west
+bank 1. From then on no other requester of east VC0 is above west bank 1, so
+east keeps every VC0 credit for it, even in cycles in which bank 1 nominates
+for north or local instead. Bank 1 nominates east VC0 again within M = 30 of
+those cycles, and the nomination finds the credit still there. East grants it
+unless VC1 or VC2 is above VC0 in the group arbiter. That can happen twice
+before VC0 is served, and each time bank 1 nominates again within M cycles.
 
 A nominated branch keeps counting as waiting for its output channel until the
 output stage grants it, because its pending bit clears only on the grant. The

@@ -278,8 +278,9 @@ input stage in cycle 1 and an output stage in cycle 2, the flits are kept in
 register-file macros, and the router is built from slices. The changed plan was
 reviewed twice by reviewers who had no part in it, the second time against the
 architecture as written here, before the RTL. Rows P1 to P5 come from the
-first review, P6 to P9 from the second, and P10 and P11 from the tests of the
-RTL.
+first review, P6 to P9 from the second, P10 and P11 from the tests of the
+RTL, and P12 and P13 from the progress proof and a reading of the allocator
+checker.
 
 .. list-table::
    :header-rows: 1
@@ -361,6 +362,7 @@ RTL.
      - Starvation
      - A bank order register. When the first bank is granted an output it
        took from a candidate of the second bank, the second bank goes first.
+       With P12 the order swaps when the first bank takes such an output.
      - ``mc_alloc.bank_order``, the progress assertion of
        ``fa_alloc_in_chk``
    * - P8
@@ -393,7 +395,8 @@ RTL.
      - VC and slot pointers per output and VC, a missed slot held by its
        pointers until it is granted, and a bank whose nominations miss eight
        times in a row turns urgent: it goes first, keeps to the missed output,
-       and the output stages serve urgent nominations first.
+       and the output stages serve urgent nominations first. Replaced by the
+       rules of P12.
      - ``mc_alloc.eligibility`` (seeds 1 and 2, and 3 to 8 by hand),
        ``mc_alloc.starvation_case``, ``mc_alloc.bank_order``,
        ``router.disable_after_nomination``, the progress assertions of the
@@ -417,6 +420,42 @@ RTL.
        tree with the hint reduced to ``cred_nonmark`` (a deliberate test bug),
        ``router.vc2_mark_handback`` seed 1 stopped at cycle 323 on the
        handback bound of the north output.
+   * - P12
+     - The fix of P10 is not shown to close the case. The round robins of
+       both stages can still fall into schedules of a few cycles that serve
+       another request of an output in every cycle in which one slot asks,
+       and the urgent rule does not stop a bank with two waiting slots from
+       asking for each only in the cycle after another input took the credit.
+       A round-robin pointer that moves past the winner passes over a
+       requester that asks only now and then, so no bound on the cycles with
+       room follows from the rules, and ``formal-progress`` times out.
+     - Starvation
+     - Least-recently-used matrix arbiters in both stages (one arbiter for
+       all three), a requester per bank at the outputs, a hold of a missed
+       slot per bank and group, and a reservation: a requester that holds a
+       branch with room keeps the group from requesters below it. The urgent
+       rule, the miss counters and the swap on a grant go. The bound is
+       N = (G + 1) M (K + 1) cycles with room (architecture, "Allocation").
+     - To be covered by the ``formal-progress-in`` and ``formal-progress-out``
+       proofs of ``make formal`` (the input stage nominates a group within M
+       of its cycles with a candidate, and a holding requester is granted by
+       its K-th ask), the progress counters of the allocator checkers, and
+       ``mc_alloc.starvation_case``, ``mc_alloc.bank_order`` and
+       ``router.saturation`` on seeds 1 to 3
+   * - P13
+     - The progress bound of ``fa_alloc_in_chk`` counts the cycles in which a
+       branch has room without a break and restarts when room is lost for a
+       cycle. A branch starved while its room comes and goes is never
+       reported.
+     - Missed check
+     - The checkers count what room coming and going cannot reset: per
+       branch its cycles with room while it waits (bound N), per bank and
+       group its cycles with a candidate since the last nomination (bound M),
+       and per output the grants of a group to requesters below a holder
+       (none allowed) and the asks of a holder (bound K).
+     - To be covered by a deliberate test bug on a copy of the tree (the
+       reservation removed from ``fa_alloc_out``) that a router test must
+       stop on the new count. The run will be recorded here
 
 Formal proofs
 -------------

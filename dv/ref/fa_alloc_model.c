@@ -17,6 +17,7 @@ enum { EAST, WEST, NORTH, SOUTH, LOCAL, PORTS };
 #define WARMUP 500
 #define TARGET 75.0
 #define URGENT_AFTER 8
+#define REQUESTERS (PORTS * MAX_BANKS)
 
 static long window = 2500;
 static int single_flow;
@@ -37,6 +38,9 @@ struct form {
      * an output ignores the slot it granted last cycle, and the first bank swaps
      * when it is granted an output it took from the other bank */
     int review;
+    /* Least-recently-used arbiters in both stages, holds per bank and group,
+     * and owed requesters at the outputs */
+    int arbiters;
 };
 
 struct slot {
@@ -77,6 +81,11 @@ struct input {
     int slot_hold[MAX_BANKS][PORTS][VCS];
     int vc_pointer[MAX_BANKS][PORTS];
     struct nomination nominated[MAX_BANKS];
+    /* Arbiter forms: above[a][b] is set when a is above b */
+    unsigned char output_above[MAX_BANKS][PORTS][PORTS];
+    unsigned char group_above[MAX_BANKS][PORTS][VCS][VCS];
+    /* Held slot plus one per bank, output and group, 0 when none */
+    int held[MAX_BANKS][PORTS][VCS];
 };
 
 struct output {
@@ -90,6 +99,11 @@ struct output {
     long busy;
     int last_input;
     int last_slot;
+    /* Owed requesters per group, and the cycle each one was set in */
+    unsigned owed_by[VCS];
+    long owed_since[VCS][REQUESTERS];
+    unsigned char group_above[VCS][VCS];
+    unsigned char requester_above[VCS][REQUESTERS][REQUESTERS];
 };
 
 struct grant {
@@ -98,6 +112,7 @@ struct grant {
 };
 
 struct sim {
+    long cycle;
     const struct form *form;
     uint64_t rng;
     struct input in[PORTS];
@@ -149,6 +164,50 @@ static int has_room(const struct output *out, int output, int vc)
     return out->credit[vc] > 0;
 }
 
+/* Group of a branch: its VC at a torus output, one spike group at the local output */
+static int group_of(const struct input *in, int slot, int output)
+{
+    return output == LOCAL ? 0 : in->slot[slot].out_vc[output];
+}
+
+static void arbiter_reset(unsigned char *above, int n)
+{
+    for (int a = 0; a < n; a++)
+        for (int b = 0; b < n; b++)
+            above[a * n + b] = a < b;
+}
+
+/* The requester that asks and has no asking requester above it */
+static int arbiter_pick(const unsigned char *above, int n, unsigned request)
+{
+    for (int a = 0; a < n; a++) {
+        int beaten = 0;
+
+        if (!(request & (1u << a)))
+            continue;
+        for (int b = 0; b < n; b++)
+            beaten |= b != a && (request & (1u << b)) && above[b * n + a];
+        if (!beaten)
+            return a;
+    }
+    return -1;
+}
+
+static void arbiter_move(unsigned char *above, int n, int winner)
+{
+    for (int k = 0; k < n; k++) {
+        if (k == winner)
+            continue;
+        above[winner * n + k] = 0;
+        above[k * n + winner] = 1;
+    }
+}
+
+static int held_slot(const struct input *in, int bank, int output, int group)
+{
+    return in->held[bank][output][group] - 1;
+}
+
 static int first_from(unsigned outputs, int pointer)
 {
     for (int k = 0; k < PORTS; k++) {
@@ -168,9 +227,101 @@ static int was_nominated(const struct input *in, int slot)
     return 0;
 }
 
+/* Output stage with arbiters: a group, then a requester (input and bank) of that group */
+static void output_stage_arbiters(struct sim *sim, struct grant grants[PORTS])
+{
+    for (int o = 0; o < PORTS; o++) {
+        struct output *out = &sim->out[o];
+        unsigned ask[VCS] = {0, 0, 0};
+        unsigned held_ask[VCS] = {0, 0, 0};
+        unsigned reserve[VCS] = {0, 0, 0};
+        unsigned grantable[VCS] = {0, 0, 0};
+        unsigned groups = 0;
+        int group;
+        int requester;
+
+        grants[o].input = -1;
+        for (int i = 0; i < PORTS; i++) {
+            const struct input *in = &sim->in[i];
+
+            for (int bank = 0; bank < MAX_BANKS; bank++) {
+                const struct nomination *nom = &in->nominated[bank];
+                int r = i * MAX_BANKS + bank;
+
+                int g;
+
+                /*
+                 * An owed requester keeps its group from the requesters below
+                 * it from the second cycle on, when its held slot can ask
+                 * again, until it is granted there or its hold ends
+                 */
+                for (g = 0; g < VCS; g++) {
+                    if (!(out->owed_by[g] & (1u << r)))
+                        continue;
+                    if (held_slot(in, bank, o, g) < 0)
+                        out->owed_by[g] &= ~(1u << r);
+                    else if (out->owed_since[g][r] < sim->cycle - 1 && has_room(out, o, g))
+                        reserve[g] |= 1u << r;
+                }
+                if (!nom->valid || !(nom->outputs & (1u << o)))
+                    continue;
+                if (out->last_input == i && out->last_slot == nom->slot)
+                    continue;
+                g = group_of(in, nom->slot, o);
+                if (held_slot(in, bank, o, g) == nom->slot)
+                    held_ask[g] |= 1u << r;
+                if (has_room(out, o, in->slot[nom->slot].out_vc[o]))
+                    ask[g] |= 1u << r;
+            }
+        }
+
+        for (int g = 0; g < VCS; g++) {
+            for (int r = 0; r < REQUESTERS; r++) {
+                int passed = 0;
+
+                for (int q = 0; q < REQUESTERS; q++)
+                    passed |= q != r && (reserve[g] & (1u << q)) && out->requester_above[g][q][r];
+                if ((ask[g] & (1u << r)) && !passed)
+                    grantable[g] |= 1u << r;
+            }
+            if (grantable[g])
+                groups |= 1u << g;
+        }
+
+        out->last_input = -1;
+        group = arbiter_pick(&out->group_above[0][0], VCS, groups);
+
+        /* A held slot that finds no room, or whose group loses, makes its requester owed */
+        for (int g = 0; g < VCS; g++) {
+            for (int r = 0; r < REQUESTERS; r++) {
+                int missed = !(ask[g] & (1u << r)) || ((grantable[g] & (1u << r)) && group != g);
+
+                if ((held_ask[g] & (1u << r)) && missed && !(out->owed_by[g] & (1u << r))) {
+                    out->owed_by[g] |= 1u << r;
+                    out->owed_since[g][r] = sim->cycle;
+                }
+            }
+        }
+        if (group < 0)
+            continue;
+        requester = arbiter_pick(&out->requester_above[group][0][0], REQUESTERS, grantable[group]);
+        arbiter_move(&out->group_above[0][0], VCS, group);
+        out->owed_by[group] &= ~(1u << requester);
+        arbiter_move(&out->requester_above[group][0][0], REQUESTERS, requester);
+        grants[o].input = requester / MAX_BANKS;
+        grants[o].bank = requester % MAX_BANKS;
+        out->last_input = grants[o].input;
+        out->last_slot = sim->in[grants[o].input].nominated[grants[o].bank].slot;
+    }
+}
+
 /* Output stage: one grant per output, VC first, then input, each round robin */
 static void output_stage(struct sim *sim, struct grant grants[PORTS])
 {
+    if (sim->form->arbiters) {
+        output_stage_arbiters(sim, grants);
+        return;
+    }
     for (int o = 0; o < PORTS; o++) {
         struct output *out = &sim->out[o];
         int request[VCS][PORTS];
@@ -222,9 +373,94 @@ static void output_stage(struct sim *sim, struct grant grants[PORTS])
     }
 }
 
+/*
+ * Input stage with arbiters: per bank an output, then a group there, both by
+ * arbiter, then the held slot of the group or the next slot from its pointer
+ */
+static void input_stage_arbiters(struct sim *sim, long cycle, struct nomination next[PORTS][MAX_BANKS])
+{
+    for (int i = 0; i < PORTS; i++) {
+        struct input *in = &sim->in[i];
+        unsigned taken = 0;
+        int first = in->first_bank;
+
+        for (int order = 0; order < MAX_BANKS; order++) {
+            int bank = (first + order) % MAX_BANKS;
+            unsigned offer[SLOTS];
+            unsigned wanted = 0;
+            unsigned any = 0;
+            unsigned groups = 0;
+            int output;
+            int group;
+            int chosen = -1;
+            int held;
+
+            next[i][bank].valid = 0;
+            next[i][bank].urgent = 0;
+            next[i][bank].first = order == 0;
+            next[i][bank].blocked = 0;
+            for (int s = 0; s < SLOTS; s++) {
+                const struct slot *slot = &in->slot[s];
+
+                offer[s] = 0;
+                if (!slot->busy || slot->routed > cycle || bank_of(sim, s) != bank)
+                    continue;
+                for (int o = 0; o < PORTS; o++) {
+                    int h = held_slot(in, bank, o, group_of(in, s, o));
+
+                    if ((slot->pending & (1u << o)) && has_room(&sim->out[o], o, slot->out_vc[o]) &&
+                        (h < 0 || h == s))
+                        offer[s] |= 1u << o;
+                }
+                wanted |= offer[s];
+                offer[s] &= ~taken;
+                any |= offer[s];
+            }
+            /* The order swaps when the first bank takes an output the second wanted */
+            if (order == 1 && (wanted & taken))
+                in->first_bank = 1 - first;
+            if (!any)
+                continue;
+
+            output = arbiter_pick(&in->output_above[bank][0][0], PORTS, any);
+            for (int s = 0; s < SLOTS; s++)
+                if (offer[s] & (1u << output))
+                    groups |= 1u << group_of(in, s, output);
+            group = arbiter_pick(&in->group_above[bank][output][0][0], VCS, groups);
+            held = held_slot(in, bank, output, group);
+            if (held >= 0) {
+                chosen = held;
+            } else {
+                int *pointer = &in->slot_pointer[bank][output][group];
+
+                for (int k = 0; k < SLOTS && chosen < 0; k++) {
+                    int s = (*pointer + k) % SLOTS;
+
+                    if ((offer[s] & (1u << output)) && group_of(in, s, output) == group)
+                        chosen = s;
+                }
+                *pointer = (chosen + 1) % SLOTS;
+            }
+            arbiter_move(&in->output_above[bank][0][0], PORTS, output);
+            arbiter_move(&in->group_above[bank][output][0][0], VCS, group);
+
+            next[i][bank].valid = 1;
+            next[i][bank].slot = chosen;
+            next[i][bank].output = output;
+            next[i][bank].vc = group;
+            next[i][bank].outputs = offer[chosen];
+            taken |= offer[chosen];
+        }
+    }
+}
+
 /* Input stage: per bank, round robin over outputs, then over slots */
 static void input_stage(struct sim *sim, long cycle, struct nomination next[PORTS][MAX_BANKS])
 {
+    if (sim->form->arbiters) {
+        input_stage_arbiters(sim, cycle, next);
+        return;
+    }
     for (int i = 0; i < PORTS; i++) {
         struct input *in = &sim->in[i];
         unsigned taken = 0;
@@ -366,6 +602,20 @@ static void apply_grants(struct sim *sim, const struct grant grants[PORTS], unsi
             for (int o = 0; o < PORTS; o++)
                 if (grants[o].input == i && grants[o].bank == bank)
                     sent |= 1u << o;
+            if (sim->form->arbiters) {
+                int o = nom->output;
+
+                /* A miss of the chosen output holds the slot while its branch is pending */
+                if (!(sent & (1u << o)) && (slot->pending & (1u << o)) && held_slot(in, bank, o, nom->vc) < 0)
+                    in->held[bank][o][nom->vc] = nom->slot + 1;
+                for (int k = 0; k < PORTS; k++)
+                    if ((sent & (1u << k)) && held_slot(in, bank, k, group_of(in, nom->slot, k)) == nom->slot)
+                        in->held[bank][k][group_of(in, nom->slot, k)] = 0;
+                slot->pending &= ~sent;
+                if (sent && !slot->pending)
+                    freed[i] |= 1u << nom->slot;
+                continue;
+            }
             if (sim->form->review) {
                 if (sent & (1u << nom->output)) {
                     in->misses[bank] = 0;
@@ -528,6 +778,7 @@ static int step(struct sim *sim, long cycle, int measure)
      * no exclusion then. The room hint still comes from the counters as they
      * were before these grants in both forms.
      */
+    sim->cycle = cycle;
     output_stage(sim, grants);
     if (sim->form->ideal) {
         apply_grants(sim, grants, freed);
@@ -619,6 +870,13 @@ static int run(const struct form *form, int seed, double busy[PORTS])
         for (int v = 0; v < VCS; v++) {
             sim->in[p].upstream[v] = v == 0 || (v == 1 && p != LOCAL) ? CREDITS : 0;
             sim->out[p].credit[v] = CREDITS;
+            arbiter_reset(&sim->out[p].requester_above[v][0][0], REQUESTERS);
+        }
+        arbiter_reset(&sim->out[p].group_above[0][0], VCS);
+        for (int bank = 0; bank < MAX_BANKS; bank++) {
+            arbiter_reset(&sim->in[p].output_above[bank][0][0], PORTS);
+            for (int o = 0; o < PORTS; o++)
+                arbiter_reset(&sim->in[p].group_above[bank][o][0][0], VCS);
         }
     }
 
@@ -657,6 +915,7 @@ int main(int argc, char **argv)
         {"one nomination, outcome known at once", 1, 1, 0},
         {"one nomination, review rules", 1, 0, 1},
         {"two banks, review rules", 2, 0, 1},
+        {"two banks, arbiters, holds and owed requesters", 2, 0, 1, 1},
     };
     int seeds[16];
     int count = 0;

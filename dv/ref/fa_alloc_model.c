@@ -910,11 +910,11 @@ static int parse_number(const char *text, long *value)
 int main(int argc, char **argv)
 {
     static const struct form forms[] = {
-        {"one nomination", 1, 0, 0},
-        {"two banks", 2, 0, 0},
-        {"one nomination, outcome known at once", 1, 1, 0},
-        {"one nomination, review rules", 1, 0, 1},
-        {"two banks, review rules", 2, 0, 1},
+        {"one nomination", 1, 0, 0, 0},
+        {"two banks", 2, 0, 0, 0},
+        {"one nomination, outcome known at once", 1, 1, 0, 0},
+        {"one nomination, review rules", 1, 0, 1, 0},
+        {"two banks, review rules", 2, 0, 1, 0},
         {"two banks, arbiters, holds and owed requesters", 2, 0, 1, 1},
     };
     int seeds[16];

@@ -296,8 +296,8 @@ group. While a slot is held it is the bank's only candidate in its group, so
 every nomination of the group by that bank asks for it. The hold ends when the
 branch leaves or is removed. A branch granted by the previous nomination of
 the slot is no longer pending when the outcome arrives, so a repeated
-nomination that its output ignores never starts a hold. Each bank reports its
-holds to the output stages, one flag per group (``hold``).
+nomination that its output ignores never starts a hold. A nomination of a held
+slot carries the output it is held for (``held``).
 
 Output stage
 ~~~~~~~~~~~~
@@ -314,13 +314,20 @@ of the slot granted in the previous cycle does not ask.
 The output keeps an arbiter over its groups and one over the ten requesters
 for each group. A group takes part when a requester of it may be granted, the
 group's arbiter picks one of those, and both arbiters move on the grant only. A
-requester that holds a branch of the group, and whose branch has room by the
-counters, reserves the group: a requester below it in the group's arbiter may
-not be granted, even in a cycle in which the holder does not ask. Without the
-reservation, a bank that serves other outputs while its held slot has room
-would ask only in the cycle after another input took the credit, and this can
-repeat for ever. A flush token or release marker ready for the output takes it
-first, and the output grants nothing in that cycle.
+flush token or release marker ready for the output takes it first, and the
+output grants nothing in that cycle.
+
+A requester can become owed in a group. That happens when its nomination of a
+held slot for the held group is not granted for a reason other than a
+requester above it: the branch has no room now, or its group loses to another
+group. From the second cycle after that, which is the first in which the held
+slot can ask again, an owed requester whose branch has room keeps the group
+from every requester below it, even in cycles in which it does not ask. The
+flag clears when the requester is granted in the group or its input or the
+output is disabled. Without it, a held slot whose bank is busy with other
+outputs can ask only in the cycle after another input took the credit, and
+that can repeat for ever, and grants to other inputs can keep moving its group
+below the others.
 
 The granted flit comes from the bank's read port through the output's column.
 A slot leaves on every output that granted it in the same cycle, on its branch
@@ -331,8 +338,8 @@ Progress bound
 ~~~~~~~~~~~~~~
 
 We count the cycles in which a pending branch has room and no token or marker
-takes its output in that cycle or the one before. The bound follows from three
-facts, each about one stage.
+takes its output in the next cycle. The bound follows from three facts, each
+about one stage.
 
 * A bank with a candidate in a group nominates that group within M of the
   cycles in which it has one. Each cycle in which it chooses another output
@@ -340,42 +347,39 @@ facts, each about one stage.
   group puts that group below ours, and a cycle in which the other bank took
   our output is followed by one in which we go first. Hence M = 2 P V, with P
   outputs and V groups per output.
-* A holding requester with room that asks is granted by its K-th ask, K = R V
-  for R requesters and V groups. While it holds, its group is granted only to
-  requesters above it, at most R - 1 times, and each of its asks that is not
-  one of those grants can lose only to a group above its own, at most V - 1
-  times between two grants of its group.
-* A group's room is taken only by a send. Thanks to the reservation, a
-  nomination of a held slot in a cycle with room is followed by an ask with
-  room, unless a requester above took the room first, which is one of the R -
-  1 grants above. A held branch thus leaves within K M of its cycles with
-  room.
+* A held slot is granted by its K-th nomination for its group, K = (R + 1)
+  (V + 1) for R requesters. A requester above it can spoil two of them, one by
+  winning and one by taking the room, and it then drops below, so that happens
+  at most R - 1 times. The first other failure makes the requester owed, and
+  from then on the group is granted only to it or to requesters above it. The
+  group can then lose to another group at most V - 1 times after each of
+  those grants, and one grant to a requester below can slip in before the flag
+  takes effect.
+* A branch of a held slot leaves within K M of its cycles with room. A branch
+  that is not held waits for its turn at the group's slot pointer. All slots
+  of a group have room in the same cycles, so the pointer cannot pass over a
+  slot for want of room, and the slot is nominated after at most G - 1 slots
+  ahead of it have left, G being the bank's slots that can be in the group.
+  Each slot takes at most K + 1 nominations, the one that misses and K while
+  it is held, and every branch therefore leaves within N = G (K + 1) M of its
+  cycles with room.
 
-A branch that is not held may first wait for the bank's hold of its group to
-end, and then for its turn at the slot pointer. All slots of a group have room
-in the same cycles, so the pointer cannot pass over a slot for want of room,
-and a slot is nominated within G nominations of its group, G being the bank's
-slots that can be in one group. Each of those nominations comes within M
-cycles and is granted or starts a hold, so every branch leaves within
-N = (G + 1) M (K + 1) of its cycles with room.
-
-=====================  ===  ===  ===  ===  ===  =======  =====
-Build, output          P    V    R    G    M    K        N
-=====================  ===  ===  ===  ===  ===  =======  =====
-Shipped, torus output  5    3    8    8    30   24       6,750
-Shipped, local output  5    3    10   8    30   20       5,670
-Reduced, torus output  3    3    4    2    18   12       702
-Reduced, local output  3    3    6    2    18   12       702
-=====================  ===  ===  ===  ===  ===  =======  =====
+=====================  ===  ===  ===  ===  ===  =====  =====
+Build, output          P    V    R    G    M    K      N
+=====================  ===  ===  ===  ===  ===  =====  =====
+Shipped, torus output  5    3    8    8    30   36     8,880
+Shipped, local output  5    2    10   8    30   33     8,160
+Reduced, torus output  3    3    4    2    18   20     756
+Reduced, local output  3    2    6    2    18   21     792
+=====================  ===  ===  ===  ===  ===  =====  =====
 
 The reduced build is the one of the formal proofs (east, west and local, 2
 slots per VC, so each bank has one slot per pool). R counts the requesters
 that can ask at an output, two banks of each input other than the output's
-own, and the local output also takes the local input. The local output has two
-groups, and we use V = 3 for it anyway. A spike group can hold slots of both
-spike pools (a flit from VC1 turns onto VC0, and the local output takes both
-pools), so G is a bank's share of two pools. A VC2 group holds one head, so
-G = 1 there.
+own, and the local output also takes the local input. M uses three groups per
+output at every output. A spike group can hold slots of both spike pools (a
+flit from VC1 turns onto VC0, and the local output takes both pools), so G is
+a bank's share of two pools. A VC2 group holds one head, so G = 1 there.
 
 The figures are bounds of the argument and are loose. They assume that
 entering room on VC2 disappears only by a send, as for the other groups.
@@ -387,14 +391,14 @@ As an example, take the shipped build and a spike in slot 5 of the west input
 (bank 1) for east on VC0, while north and south keep east's VC0 busy and east
 gets a credit back only now and then. Bank 1 of west nominates slot 5 and
 misses, because east grants north, and north drops below west bank 1 in
-east's arbiter for VC0. Bank 1 now holds slot 5 for east VC0. Suppose south is
-still above it. The next credit can go to south, and south drops below west
-bank 1. From then on no other requester of east VC0 is above west bank 1, so
-east keeps every VC0 credit for it, even in cycles in which bank 1 nominates
-for north or local instead. Bank 1 nominates east VC0 again within M = 30 of
-those cycles, and the nomination finds the credit still there. East grants it
-unless VC1 or VC2 is above VC0 in the group arbiter. That can happen twice
-before VC0 is served, and each time bank 1 nominates again within M cycles.
+east's arbiter for VC0. Bank 1 now holds slot 5 for east VC0. Its next
+nomination of slot 5 comes three cycles later, because the bank chose north
+and local first, and it finds no credit, since south took the one that came
+back in between. South drops below west bank 1 as well, and west bank 1 is now
+owed at east VC0. No requester of east VC0 is above it, so the next VC0 credit
+is kept for it. Bank 1 nominates slot 5 again within M = 30 of the cycles with
+room, the nomination finds the credit there, and east grants it unless VC1 or
+VC2 is above VC0 in the group arbiter.
 
 A nominated branch keeps counting as waiting for its output channel until the
 output stage grants it, because its pending bit clears only on the grant. The

@@ -432,14 +432,18 @@ checker.
      - Starvation
      - Least-recently-used matrix arbiters in both stages (one arbiter for
        all three), a requester per bank at the outputs, a hold of a missed
-       slot per bank and group, and a reservation: a requester that holds a
-       branch with room keeps the group from requesters below it. The urgent
-       rule, the miss counters and the swap on a grant go. The bound is
-       N = (G + 1) M (K + 1) cycles with room (architecture, "Allocation").
+       slot per bank and group, and owed requesters: a held slot that misses
+       for want of room or at the group level keeps its group from the
+       requesters below it until it is granted. The urgent rule, the miss
+       counters and the swap on a grant go. The bound is N = G (K + 1) M
+       cycles with room (architecture, "Allocation"). In the cycle model the
+       lowest output is 85.1% (``make alloc-model``, west, seed 3), against
+       85.9% with the rules of P10. The owed flags are set there by losses at
+       the group level only, never for want of room.
      - To be covered by the ``formal-progress-in`` and ``formal-progress-out``
        proofs of ``make formal`` (the input stage nominates a group within M
-       of its cycles with a candidate, and a holding requester is granted by
-       its K-th ask), the progress counters of the allocator checkers, and
+       of its cycles with a candidate, and a held slot is granted by its K-th
+       nomination), the progress counters of the allocator checkers, and
        ``mc_alloc.starvation_case``, ``mc_alloc.bank_order`` and
        ``router.saturation`` on seeds 1 to 3
    * - P13
@@ -451,11 +455,12 @@ checker.
      - The checkers count what room coming and going cannot reset: per
        branch its cycles with room while it waits (bound N), per bank and
        group its cycles with a candidate since the last nomination (bound M),
-       and per output the grants of a group to requesters below a holder
-       (none allowed) and the asks of a holder (bound K).
-     - To be covered by a deliberate test bug on a copy of the tree (the
-       reservation removed from ``fa_alloc_out``) that a router test must
-       stop on the new count. The run will be recorded here
+       and per output the grants of a group to requesters below an armed
+       owed requester (none allowed) and the nominations of a held slot
+       (bound K).
+     - To be covered by a deliberate test bug on a copy of the tree (the owed
+       flags removed from the output stages) that a router test must stop on
+       the new count. The run will be recorded here
 
 Formal proofs
 -------------

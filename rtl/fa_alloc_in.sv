@@ -393,7 +393,7 @@ module fa_alloc_in
     assign nom.vc[b]     = vc_q[b];
     assign nom.pool[b]   = pool_q[b];
     assign nom.resp[b]   = resp_q[b];
-    assign nom.urgent[b] = urgent_q[b] && port_on;
+    assign nom.held[b]   = {NumPorts{urgent_q[b] && port_on}};
   end
 
   always_ff @(posedge clk) begin

@@ -79,7 +79,7 @@ module fa_alloc_local
       assign nom_resp[i][b] = nom[i].resp[b];
       assign nom_slot[i][b] = nom[i].slot[b];
       assign nom_flit[i][b] = nom[i].flit[b];
-      assign nom_urgent[i][b] = nom[i].urgent[b];
+      assign nom_urgent[i][b] = nom[i].held[b][PortLocal];
     end
   end
 

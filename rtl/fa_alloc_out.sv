@@ -85,7 +85,7 @@ module fa_alloc_out
       assign nom_vc[i][b]   = nom[i].vc[b][PortId];
       assign nom_slot[i][b] = nom[i].slot[b];
       assign nom_flit[i][b] = nom[i].flit[b];
-      assign nom_urgent[i][b] = nom[i].urgent[b];
+      assign nom_urgent[i][b] = nom[i].held[b][PortId];
     end
 
     assign vc2_wait[i] = nom[i].vc2_wait[PortId];

@@ -1,3 +1,4 @@
+rtl/fa_lru_arb_chk.sv
 rtl/fa_input_port_chk.sv
 rtl/fa_route_unit_chk.sv
 rtl/fa_route_table_chk.sv

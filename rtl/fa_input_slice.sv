@@ -46,7 +46,7 @@ module fa_input_slice
   assign nom.vc       = nom_local.vc;
   assign nom.pool     = nom_local.pool;
   assign nom.resp     = nom_local.resp;
-  assign nom.urgent   = nom_local.urgent;
+  assign nom.held     = nom_local.held;
   assign nom.flit     = nom_local.flit;
   assign nom.vc2_wait = nom_local.vc2_wait;
 

@@ -12,14 +12,15 @@ interface fa_nom_if #(
   // verilator lint_on VARHIDDEN
 
   // Registered nominations, driven by the input stage. Valid is already cleared
-  // while the input is disabled.
+  // while the input is disabled. Held names the output for which the bank
+  // holds the nominated slot, if any.
   logic [NumBanks-1:0]                             valid;
   logic [NumBanks-1:0][SlotWidth-1:0]              slot;
-  logic [NumBanks-1:0][NumPorts-1:0]               branch;
-  logic [NumBanks-1:0][NumTorus-1:0][VcWidth-1:0]  vc;
-  logic [NumBanks-1:0][ VcWidth-1:0]               pool;
+  logic [NumBanks-1:0][ NumPorts-1:0]              branch;
+  logic [NumBanks-1:0][ NumTorus-1:0][VcWidth-1:0] vc;
+  logic [NumBanks-1:0][  VcWidth-1:0]              pool;
   logic [NumBanks-1:0]                             resp;
-  logic [NumBanks-1:0]                             urgent;
+  logic [NumBanks-1:0][ NumPorts-1:0]              held;
 
   // Nominated flits from the slot memory read ports, and the pending branches
   // of the VC2 head before any room check. Driven by the input port.
@@ -33,7 +34,7 @@ interface fa_nom_if #(
       output vc,
       output pool,
       output resp,
-      output urgent
+      output held
   );
 
   modport mem(output flit, output vc2_wait);
@@ -46,7 +47,7 @@ interface fa_nom_if #(
       output vc,
       output pool,
       output resp,
-      output urgent,
+      output held,
       output flit,
       output vc2_wait
   );
@@ -58,7 +59,7 @@ interface fa_nom_if #(
       input vc,
       input pool,
       input resp,
-      input urgent,
+      input held,
       input flit,
       input vc2_wait
   );

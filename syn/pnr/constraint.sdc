@@ -43,7 +43,7 @@ set budget(fa_input_slice,out) {
    err_port 530  err_route 1320  flush_src_empty 800  flush_src_pend_spike 440
    flush_src_tok_parity 400  flush_src_tok_valid 430  flush_src_tok_vc1 400
    link_bubble pin  link_credit pin  nom_branch 210  nom_flit 670  nom_pool 230
-   nom_resp 210  nom_slot 270  nom_urgent 650  nom_valid 600  nom_vc 270
+   nom_resp 210  nom_slot 270  nom_held 650  nom_valid 600  nom_vc 270
    nom_vc2_wait 1510  table_port_req_ready 890  table_port_rsp_data 1140
    table_port_rsp_valid 580
 }
@@ -57,13 +57,13 @@ set budget(fa_input_slice_local,out) {
    err_port 620  err_route 1880  flush_src_empty 850  flush_src_pend_spike 450
    flush_src_tok_parity 450  flush_src_tok_valid 490  link_credit 980
    nom_branch 210  nom_flit 670  nom_pool 240  nom_resp 210  nom_slot 290
-   nom_urgent 230  nom_valid 230  nom_vc 280  nom_vc2_wait 1550
+   nom_held 230  nom_valid 230  nom_vc 280  nom_vc2_wait 1550
 }
 set budget(fa_local_slice,in) {
    cfg 340  csr_wr_parity 1250  csr_wr_valid 1140  ej_tready pin  inj_tdata pin
    inj_tvalid pin  link_credit 980  minj_flit 280  minj_valid 530  mq_room 320
    nom_branch 210  nom_flit 670  nom_pool 240  nom_resp 210  nom_slot 290
-   nom_urgent 690  nom_valid 600  rst_n pin  tok_parity 1360  tok_valid 810
+   nom_held 690  nom_valid 600  rst_n pin  tok_parity 1360  tok_valid 810
 }
 set budget(fa_local_slice,out) {
    csr_inj_hold 370  csr_inj_parity 360  ej_room 340  ej_tdata pin
@@ -86,7 +86,7 @@ set budget(fa_mgmt,out) {
 }
 set budget(fa_output_slice,in) {
    cfg 270  link_bubble pin  link_credit pin  link_mark_req pin  nom_branch 240
-   nom_flit 1400  nom_slot 300  nom_urgent 730  nom_valid 660  nom_vc 290
+   nom_flit 1400  nom_slot 300  nom_held 730  nom_valid 660  nom_vc 290
    nom_vc2_wait 1690  rst_n pin  tok_parity 1470  tok_valid 820  tok_vc1 1750
    up_mark_ack pin
 }

@@ -36,7 +36,7 @@ module fa_input_slice_flat
     output logic [NumBanks-1:0][ NumTorus-1:0][VcWidth-1:0] nom_vc,
     output logic [NumBanks-1:0][  VcWidth-1:0]              nom_pool,
     output logic [NumBanks-1:0]                             nom_resp,
-    output logic [NumBanks-1:0]                             nom_urgent,
+    output logic [NumBanks-1:0][ NumPorts-1:0]              nom_held,
     output logic [NumBanks-1:0][FlitWidth-1:0]              nom_flit,
     output logic [NumPorts-1:0]                             nom_vc2_wait,
 
@@ -87,7 +87,7 @@ module fa_input_slice_flat
   assign nom_vc               = nom.vc;
   assign nom_pool             = nom.pool;
   assign nom_resp             = nom.resp;
-  assign nom_urgent           = nom.urgent;
+  assign nom_held             = nom.held;
   assign nom_flit             = nom.flit;
   assign nom_vc2_wait         = nom.vc2_wait;
 

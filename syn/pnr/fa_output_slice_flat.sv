@@ -15,7 +15,7 @@ module fa_output_slice_flat
     input logic [NumPorts-1:0][NumBanks-1:0][ NumTorus-1:0][VcWidth-1:0] nom_vc,
     input logic [NumPorts-1:0][NumBanks-1:0][  VcWidth-1:0]              nom_pool,
     input logic [NumPorts-1:0][NumBanks-1:0]                             nom_resp,
-    input logic [NumPorts-1:0][NumBanks-1:0]                             nom_urgent,
+    input logic [NumPorts-1:0][NumBanks-1:0][ NumPorts-1:0]              nom_held,
     input logic [NumPorts-1:0][NumBanks-1:0][FlitWidth-1:0]              nom_flit,
     input logic [NumPorts-1:0][NumPorts-1:0]                             nom_vc2_wait,
 
@@ -55,7 +55,7 @@ module fa_output_slice_flat
     assign nom[port].vc       = nom_vc[port];
     assign nom[port].pool     = nom_pool[port];
     assign nom[port].resp     = nom_resp[port];
-    assign nom[port].urgent   = nom_urgent[port];
+    assign nom[port].held     = nom_held[port];
     assign nom[port].flit     = nom_flit[port];
     assign nom[port].vc2_wait = nom_vc2_wait[port];
   end

@@ -268,36 +268,56 @@ Input stage
 The input stage of each input works in cycle 1 (``fa_alloc_in``, in the input
 slice). Its candidates are the routed slots with a pending branch that has
 room, including the slot routed in this cycle. Room here is read from the
-registered credit counters and queue counts, so it is a hint that may be one
-grant out of date. The one exception is the entering room of a VC2 branch,
-which also counts a mark whose release is acknowledged in this cycle (see
-"Critical bubble on VC2").
+ports' registers and queue counts, so it is a hint that may be one grant out
+of date.
 
-Each bank chooses an output among those it has a candidate for, then a group
-at that output, then a slot of that group, and nominates the slot with every
-branch that has room. The output and group choices are arbiters as above, one
-over the five outputs and one over the groups of each output, and both move
-at the nomination. The slot comes from a pointer per group that moves past the
-nominated slot at the nomination, so the bank's next nomination asks for
-another slot while the outcome of this one is still unknown. The bank that
-goes first chooses from all its candidates, and the other bank chooses after
-removing the outputs the first bank nominated, so the two nominations name
-disjoint outputs. Both nominations are registered, and their slots address the
-two slot memories.
+Each bank keeps one arbiter over its (output, group) pairs. In this stage the
+local output has a group per pool, so every output has three pairs, 15 in the
+shipped build and 9 in the reduced one. The bank takes the top pair among
+those it has a candidate for, then a slot of that group, and nominates the
+slot with every branch that has room. The pair arbiter moves at the
+nomination. A pair that is passed over therefore has the chosen pair below it
+until it is nominated itself, whichever output the chosen pair belongs to and
+however rarely our group has room.
 
-Which bank goes first is a register of the input stage. It swaps whenever the
-first bank takes an output for which the second bank has a candidate, so a
-bank kept off an output goes first in its next cycle (P7).
+The two nominations of an input must name disjoint outputs. When both banks
+take a pair at the same output, a second arbiter of that output settles it.
+It orders the (bank, group) entries of both banks at the output, six in all,
+and the bank whose entry is above keeps the output. The other bank takes its
+top pair among the outputs that the first bank's nomination leaves, and at
+each nomination the entry of the nominated pair moves below the others in its
+output's arbiter. When the two top pairs are at different outputs, bank 0
+leaves the output of bank 1's pair out of its branches and bank 1 leaves out
+the branches of bank 0, so a bank is kept off its own pair only by a clash on
+that pair's output.
+
+We first had a bank order register that swapped whenever the first bank took
+an output the second bank wanted. It does not bound the wait. A bank whose
+group has room only every other cycle is kept off in the cycle with room,
+goes first in the next one, takes an output the other bank wants because its
+own group has no room, and so hands the first place back before its group has
+room again. The entries of the output arbiter move only when their own pair
+is nominated, so a cycle without room cannot undo a clash that we lost.
+
+The slot comes from a pointer per bank and group that moves past the
+nominated slot at the nomination, so the bank's next nomination of the pair
+asks for another slot while the outcome of this one is still unknown. Both
+nominations are registered, and their slots address the two slot memories.
 
 The input stage learns a nomination's outcome at the end of cycle 2. When the
-output the bank chose did not grant it and the branch is still pending, the
-group's slot pointer stops on the slot, and the bank holds that slot for the
-group. While a slot is held it is the bank's only candidate in its group, so
-every nomination of the group by that bank asks for it. The hold ends when the
-branch leaves or is removed. A branch granted by the previous nomination of
-the slot is no longer pending when the outcome arrives, so a repeated
-nomination that its output ignores never starts a hold. A nomination of a held
-slot carries the output it is held for (``held``).
+output of the chosen pair did not grant it, the branch is still pending and
+the group holds no slot yet, the bank holds the slot for the group. While a
+slot is held it is the bank's only candidate in its group, so every
+nomination of the pair asks for it. The hold ends when the branch leaves or is
+removed, and the group's pointer then goes on from just past the held slot.
+A miss in a group that already holds a slot starts nothing. This is the case
+of the slot nominated one cycle after the held one, whose outcome arrives a
+cycle later, and that slot is the next one the pointer reaches after the hold.
+A branch granted by the previous nomination of the slot is no longer pending
+when the outcome arrives, so a repeated nomination that its output ignores
+never starts a hold. Each nomination carries, per output, whether the slot is
+held for its group there (``held``). The output stage decides from that field
+alone, and so does the model.
 
 Output stage
 ~~~~~~~~~~~~
@@ -317,8 +337,8 @@ group's arbiter picks one of those, and both arbiters move on the grant only. A
 flush token or release marker ready for the output takes it first, and the
 output grants nothing in that cycle.
 
-A requester can become owed in a group. That happens when its nomination of a
-held slot for the held group is not granted for a reason other than a
+A requester can become owed in a group. That happens when its nomination
+carries ``held`` for the output and is not granted for a reason other than a
 requester above it: the branch has no room now, or its group loses to another
 group. From the second cycle after that, which is the first in which the held
 slot can ask again, an owed requester whose branch has room keeps the group
@@ -341,12 +361,16 @@ We count the cycles in which a pending branch has room and no token or marker
 takes its output in the next cycle. The bound follows from three facts, each
 about one stage.
 
-* A bank with a candidate in a group nominates that group within M of the
-  cycles in which it has one. Each cycle in which it chooses another output
-  puts that output below ours, each nomination of our output with another
-  group puts that group below ours, and a cycle in which the other bank took
-  our output is followed by one in which we go first. Hence M = 2 P V, with P
-  outputs and V groups per output.
+* A bank with a candidate in a pair nominates that pair within M of the
+  cycles in which it has one, M = P V (V + 1), with P outputs and V groups
+  per output. In each such cycle the bank either nominates its top pair or
+  loses a clash on that pair's output. A nominated pair that was above ours
+  drops below it, and no pair ever rises above ours, so that happens at most
+  P V - 1 times. A lost clash drops the other bank's entry below the entry of
+  our top pair in that output's arbiter, and it cannot rise again before our
+  top pair is nominated. Our top pair is ours or one of the pairs above it,
+  and each of these can lose at most V clashes, one to each entry of the
+  other bank.
 * A held slot is granted by its K-th nomination for its group, K = (R + 1)
   (V + 1) for R requesters. A requester above it can spoil two of them, one by
   winning and one by taking the room, and it then drops below, so that happens
@@ -358,47 +382,60 @@ about one stage.
 * A branch of a held slot leaves within K M of its cycles with room. A branch
   that is not held waits for its turn at the group's slot pointer. All slots
   of a group have room in the same cycles, so the pointer cannot pass over a
-  slot for want of room, and the slot is nominated after at most G - 1 slots
-  ahead of it have left, G being the bank's slots that can be in the group.
-  Each slot takes at most K + 1 nominations, the one that misses and K while
-  it is held, and every branch therefore leaves within N = G (K + 1) M of its
+  slot for want of room, and it reaches the slot after at most G - 1 others,
+  G being the bank's slots that can be in the group. A start of a hold sets
+  the pointer back by one slot, to just past the held slot, so the pointer
+  takes at most 2 G nominations of the pair to come round, and each hold at
+  most K more. Every branch therefore leaves within N = G (K + 2) M of its
   cycles with room.
 
-=====================  ===  ===  ===  ===  ===  =====  =====
+=====================  ===  ===  ===  ===  ===  =====  ======
 Build, output          P    V    R    G    M    K      N
-=====================  ===  ===  ===  ===  ===  =====  =====
-Shipped, torus output  5    3    8    8    30   36     8,880
-Shipped, local output  5    2    10   8    30   33     8,160
-Reduced, torus output  3    3    4    2    18   20     756
-Reduced, local output  3    2    6    2    18   21     792
-=====================  ===  ===  ===  ===  ===  =====  =====
+=====================  ===  ===  ===  ===  ===  =====  ======
+Shipped, torus output  5    3    8    8    60   36     18,240
+Shipped, local output  5    2    10   8    60   33     16,800
+Reduced, torus output  3    3    4    2    36   20     1,584
+Reduced, local output  3    2    6    2    36   21     1,656
+=====================  ===  ===  ===  ===  ===  =====  ======
 
 The reduced build is the one of the formal proofs (east, west and local, 2
 slots per VC, so each bank has one slot per pool). R counts the requesters
 that can ask at an output, two banks of each input other than the output's
-own, and the local output also takes the local input. M uses three groups per
-output at every output. A spike group can hold slots of both spike pools (a
+own, and the local output also takes the local input. M uses three pairs per
+output at every output, since the input stage keeps the local output's spike
+pools apart. A spike group can hold slots of both spike pools (a
 flit from VC1 turns onto VC0, and the local output takes both pools), so G is
 a bank's share of two pools. A VC2 group holds one head, so G = 1 there.
 
-The figures are bounds of the argument and are loose. They assume that
-entering room on VC2 disappears only by a send, as for the other groups.
-While an output serves a mark request, entering room can also disappear
-without a send, and the rules of "Critical bubble on VC2" bound that case,
-not this argument.
+The figures are bounds of the argument and are loose. They assume that room
+disappears only by a send. Entering room on VC2 can also disappear while an
+output serves a mark request, and the handback bound of "Critical bubble on
+VC2" limits that case (an output's mark is released at most once while an
+entering flit waits there), not this argument. The owed rule relies on the
+reserved credit of that section. The credit freed by a handoff belongs to the
+waiting entering flits until one of them is sent, and neither a straight flit
+nor a mark request can take it. An owed entering flit that keeps its group
+from the requesters below it, while its bank is busy with other pairs,
+therefore only keeps the credit for itself. With the entering room hint that
+came before the reservation, the freed credit was open for one cycle, and an
+owed requester that kept the group in that cycle let the next request mark
+the credit again.
 
 As an example, take the shipped build and a spike in slot 5 of the west input
-(bank 1) for east on VC0, while north and south keep east's VC0 busy and east
-gets a credit back only now and then. Bank 1 of west nominates slot 5 and
-misses, because east grants north, and north drops below west bank 1 in
-east's arbiter for VC0. Bank 1 now holds slot 5 for east VC0. Its next
-nomination of slot 5 comes three cycles later, because the bank chose north
-and local first, and it finds no credit, since south took the one that came
-back in between. South drops below west bank 1 as well, and west bank 1 is now
-owed at east VC0. No requester of east VC0 is above it, so the next VC0 credit
-is kept for it. Bank 1 nominates slot 5 again within M = 30 of the cycles with
-room, the nomination finds the credit there, and east grants it unless VC1 or
-VC2 is above VC0 in the group arbiter.
+(bank 1) for east on VC0, while the local input keeps east's VC0 busy and
+east gets a credit back only now and then. North and south cannot turn into
+east, so the requesters at east are the banks of west and local. Local bank 0
+and local bank 1 are above west bank 1 in east's arbiter for VC0, and west
+bank 0 has no spike for east. Bank 1 of west nominates slot 5 and misses,
+because east grants local bank 0, which drops below west bank 1. Bank 1 now
+holds slot 5 for east VC0. Its next nomination of the pair comes three
+cycles later, because its north and local pairs were above east VC0 and had
+candidates, and it finds no credit, since local bank 1 took the one that came
+back in between. Local bank 1 drops below west bank 1 as well, and west bank
+1 is now owed at east VC0. No requester of east VC0 is above it, so the next
+VC0 credit is kept for it. Bank 1 nominates slot 5 again within M = 60 of the
+cycles with room, the nomination finds the credit there, and east grants it
+unless VC1 or VC2 is above VC0 in the group arbiter.
 
 A nominated branch keeps counting as waiting for its output channel until the
 output stage grants it, because its pending bit clears only on the grant. The
@@ -421,8 +458,9 @@ pass it. If east is disabled instead, the branch is removed and counted
 
 With one nomination per input, the cycle model of "Throughput" in the interface
 specification left east at 73% busy on one seed under the saturation load,
-close to the 70% target. Two banks keep every output above 90% in that model,
-at the cost of a second macro and a second read port per input, a ten-source
+close to the 70% target. With two banks and the rules above, every output is
+busy in at least 83.2% of the cycles in that model (``make alloc-model``), at
+the cost of a second macro and a second read port per input, a ten-source
 column per output and a second slot to free per input and cycle.
 
 Output ports and credits

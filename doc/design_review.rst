@@ -362,7 +362,8 @@ checker.
      - Starvation
      - A bank order register. When the first bank is granted an output it
        took from a candidate of the second bank, the second bank goes first.
-       With P12 the order swaps when the first bank takes such an output.
+       Replaced with P12 by an arbiter per output over the entries of both
+       banks, which settles a clash of the banks on one output.
      - ``mc_alloc.bank_order``, the progress assertion of
        ``fa_alloc_in_chk``
    * - P8
@@ -434,18 +435,37 @@ checker.
        all three), a requester per bank at the outputs, a hold of a missed
        slot per bank and group, and owed requesters: a held slot that misses
        for want of room or at the group level keeps its group from the
-       requesters below it until it is granted. The urgent rule, the miss
-       counters and the swap on a grant go. The bound is N = G (K + 1) M
-       cycles with room (architecture, "Allocation"). In the cycle model the
-       lowest output is 85.1% (``make alloc-model``, west, seed 3), against
-       85.9% with the rules of P10. The owed flags are set there by losses at
-       the group level only, never for want of room.
-     - To be covered by the ``formal-progress-in`` and ``formal-progress-out``
-       proofs of ``make formal`` (the input stage nominates a group within M
-       of its cycles with a candidate, and a held slot is granted by its K-th
-       nomination), the progress counters of the allocator checkers, and
+       requesters below it until it is granted. The urgent rule and the miss
+       counters go. The bound is N = G (K + 2) M cycles with room
+       (architecture, "Allocation"). An independent review of this fix found
+       three faults, fixed as follows. First, a bank's output arbiter moved
+       whenever the bank nominated an output for any group, so a group whose
+       room comes and goes could be passed over for ever (router (1,1), west
+       bank 1 with north, south and east VC1 candidates in every cycle and an
+       east VC0 spike that has room in two cycles of three). Each bank now
+       has one arbiter over its (output, group) pairs. Second, with the
+       entering room hint of P11 an owed entering flit could keep the freed
+       VC2 credit from others in the one cycle in which the hint opened it,
+       and the mark went back. The owed rule now relies on the credit that a
+       handoff reserves for the entering flits, which only an entering send
+       can take. Third, the text did not say what a second miss does to a
+       hold. A miss starts a hold only when the group has none, the pointer
+       goes on from just past the held slot when the hold ends, and held-ness
+       is decided from the ``held`` field of the nomination. While fixing the
+       first fault we found by reasoning that the bank order swap has the same
+       flaw (a bank kept off in its cycles with room takes the first place
+       back in the cycles without), and replaced it with an arbiter per output
+       over the (bank, group) entries of both banks, so M = P V (V + 1). In
+       the cycle model the lowest output is 83.2% over 2,500 cycles and 84.9%
+       over 200,000 (``make alloc-model``, west, seed 2), against 85.9% and
+       88.1% with the rules of P10. The owed flags are set there by losses at
+       the group level and for want of room.
+     - ``formal-progress-in`` of ``make formal`` (the M count of every bank
+       and pair, the held slot as the only candidate of its group, and holds
+       kept until the branch leaves), the counts of ``fa_alloc_in_chk``, and
        ``mc_alloc.starvation_case``, ``mc_alloc.bank_order`` and
-       ``router.saturation`` on seeds 1 to 3
+       ``router.saturation`` on seeds 1 to 3. ``formal-progress-out`` is
+       to be added with the output stages
    * - P13
      - The progress bound of ``fa_alloc_in_chk`` counts the cycles in which a
        branch has room without a break and restarts when room is lost for a
@@ -457,7 +477,9 @@ checker.
        group its cycles with a candidate since the last nomination (bound M),
        and per output the grants of a group to requesters below an armed
        owed requester (none allowed) and the nominations of a held slot
-       (bound K).
+       (bound K). The first fault of the independent review under P12 is a
+       case of this kind, and the input stage count is kept per bank and
+       (output, group) pair since its fix.
      - To be covered by a deliberate test bug on a copy of the tree (the owed
        flags removed from the output stages) that a router test must stop on
        the new count. The run will be recorded here

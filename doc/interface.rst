@@ -452,16 +452,17 @@ The first three forms below keep a nominated slot out of the next cycle's
 candidates. One nomination leaves east at 74.96% on seed 1, just short of the
 rule, so the allocator uses two banks. The design review then found that this
 exclusion and a fixed bank order can starve an input or a bank (cases P6 and
-P7 of the design review). The shipped rules, in the last two forms, let a slot
-stay a candidate while an output ignores the slot it granted in the previous
-cycle, move a bank's slot pointer at the nomination so that its next
-nomination asks for another slot, and swap the bank order as the rules below
-say. With them two banks keep every output at 85% or more, and one nomination
-stays below 75%. A single stream from one input to one output (``make
-alloc-model`` with ``-f`` in ``ALLOC_FLAGS``) fills the output in every cycle.
-The figures below were measured by
-``make alloc-model``. The form with the outcome at once lets the input stage
-see the outcome in the cycle of the grant and shows what the delay costs.
+P7 of the design review), and later that round-robin pointers cannot bound
+the wait of a branch whose room comes and goes (P12). The shipped rules, in
+the last form, let a slot stay a candidate while an output ignores the slot
+it granted in the previous cycle, and choose with least-recently-used
+arbiters in both stages, as the rules below say. With them two banks keep
+every output at 83% or more, and one nomination stays below 75%. A single
+stream from one input to one output (``make alloc-model`` with ``-f`` in
+``ALLOC_FLAGS``) fills the output in every cycle. The figures below were
+measured by ``make alloc-model``. The form with the outcome at once lets the
+input stage see the outcome in the cycle of the grant and shows what the
+delay costs.
 
 .. list-table::
    :header-rows: 1
@@ -579,14 +580,37 @@ see the outcome in the cycle of the grant and shows what the delay costs.
      - 95.1%
      - 98.6%
      - 95.0%
+   * - Two banks, arbiters (shipped)
+     - 1
+     - 88.3%
+     - 85.0%
+     - 87.9%
+     - 88.3%
+     - 98.4%
+   * - Two banks, arbiters (shipped)
+     - 2
+     - 88.0%
+     - 83.2%
+     - 88.5%
+     - 88.2%
+     - 97.5%
+   * - Two banks, arbiters (shipped)
+     - 3
+     - 84.7%
+     - 83.3%
+     - 87.3%
+     - 88.8%
+     - 97.5%
 
 An earlier run of the model left the second bank's nomination record
 uninitialised in the one-nomination form, and a stale slot number from it was
 sometimes kept out of the candidates. It gave east 73.0% on seed 1. The figures
 above are from the corrected model. Over 200,000 measured cycles
 (``make alloc-model ALLOC_WINDOW=200000``) one nomination with the exclusion
-clears 75% by about one point, and two banks with the shipped rules stay at
-88% or more.
+clears 75% by about one point, two banks with the rules of P6 and P7 stay at
+88% or more, and two banks with the shipped rules at 84.9% or more (west,
+seed 2). The shipped rules cost about three points of the busiest outputs
+against P6 and P7, because they give every waiting branch a bound.
 
 The shipped rules, which the RTL follows, are:
 
@@ -595,37 +619,39 @@ The shipped rules, which the RTL follows, are:
   occupied slots (bank 0 on a tie), or in the other bank if that one has no
   free slot of its VC.
 * A candidate is an occupied slot that is routed, or routed in this cycle, and
-  that has a pending branch whose VC has room by the registered counters.
-* The first bank takes the first output with a candidate from its output
-  pointer, then the first VC with a candidate for that output from its VC
-  pointer for that output (the VC the branch takes there, the pool at the local
-  output), then the first candidate of that VC from its slot pointer for that
-  output and VC, and nominates that slot with all its candidate branches. The
-  second bank does the same without the outputs that the first bank
-  nominated. After reset bank 0 goes first. When the first bank is granted an
-  output that it took from a candidate of the second bank, the second bank
-  goes first from then on.
+  that has a pending branch whose VC has room by the registered counters. The
+  candidates of a bank at one output form a group per VC (the VC the branch
+  takes there, the pool at the local output).
+* Both stages choose with least-recently-used arbiters. The winner is the
+  requester that asks and has no asking requester above it, and a move puts
+  the winner below all others. After reset the requesters are in index order,
+  the lowest on top.
+* Each bank has an arbiter over its (output, group) pairs and takes the top
+  pair with a candidate. When both banks take a pair at the same output, an
+  arbiter of that output over the (bank, group) entries of both banks decides
+  which bank keeps it, and the other bank takes its top pair among the
+  outputs left. A bank nominates the slot of its pair with every candidate
+  branch, leaving out the other bank's output. Both arbiters move at the
+  nomination.
+* The slot is the group's held slot if it has one, and otherwise the first
+  candidate of the group from the group's slot pointer, which moves past it at
+  the nomination.
+* When the output of the chosen pair does not grant a nomination, the branch
+  is still pending and the group holds no slot, the bank holds the slot for
+  that group and sets the pointer just past it. A held slot is the only
+  candidate of its group until its branch leaves or is removed. The
+  nomination marks each output for which its slot is held (``held``).
 * An output ignores a nomination of the slot it granted in the previous cycle.
-  Among the other nominations whose branch VC has room now (a credit, with the
-  VC2 mark rule, or a queue entry at the local output), it picks a VC round
-  robin, then an input of that VC round robin, and moves both pointers past the
-  grant. A flush token or release marker for the output takes it first.
-* At the nomination the bank's VC pointer of the chosen output moves past the
-  nominated VC, and the slot pointer of that output and VC past the nominated
-  spike slot (the VC2 head has no slot pointer). In the cycle after the
-  nomination, a grant moves the bank's output pointer past the first granted
-  output. A miss puts the output pointer on the first nominated output, so
-  that output is tried first again, and the VC and slot pointers of the chosen
-  output back on the missed VC and slot, where they stay until that slot is
-  granted there or is no longer a candidate. A nomination of the slot that its
-  chosen output grants in the same cycle is ignored there, and its miss moves
-  no pointer.
-* A bank whose nominations have missed their chosen output eight times in a
-  row (a repeated nomination of a just-granted slot does not count) is urgent
-  while the output of its first miss still has a candidate. An urgent bank
-  goes first, keeps to that output, and marks its nomination urgent. While an
-  urgent nomination asks an output, the output stage chooses among urgent
-  nominations only. A grant of the chosen output ends the urgency.
+  A requester is one bank of one input. Among the other nominations whose
+  branch VC has room now (a credit, with the VC2 mark rule, or a queue entry
+  at the local output), the output's group arbiter picks a group and the
+  group's requester arbiter a requester, and both move on the grant. A flush
+  token or release marker for the output takes it first.
+* A requester whose ``held`` nomination is not granted, for want of room or
+  because its group lost, is owed in that group. From the second cycle after
+  that, while its branch has room, no requester below it in the group is
+  granted. The flag clears when the requester is granted in the group, or its
+  input or the output is disabled.
 * The slot leaves on every output that granted it in that cycle, and it is
   freed with its last branch. Slots of one VC freed in one cycle return their
   credits one per cycle.
@@ -648,9 +674,15 @@ any source and destination. The guarantees that hold under contention are:
   nomination in that cycle, always on its own branch VC, and its other branches
   wait. A blocked branch never holds its siblings or the other slots of its
   input.
-* Every output serves its requesting inputs round robin, with a pointer per VC
-  and round robin between the VCs that request. A requesting input is served
-  within a bounded number of cycles while its output keeps receiving credits.
+* Every output grants the requester (one bank of one input) that has gone
+  longest without a grant in the chosen group, and the group that has gone
+  longest among those with a requester, except that a requester owed after a
+  miss of its held slot is served before those below it. A pending branch
+  leaves within 18,240 of its cycles with room at a torus output and 16,800
+  at the local output, not counting cycles in which a token or marker takes
+  the output (1,584 and 1,656 in the reduced build of the proofs). These
+  bounds come from the argument in the architecture description and are
+  loose.
 * VC2 flits leave each input in arrival order.
 
 Timestep flush
@@ -1113,7 +1145,7 @@ Conflicts
    * - A credit pulse and a send on one VC in one cycle
      - Both take effect
    * - Two inputs requesting one output
-     - One is granted, round robin
+     - One is granted, the one least recently granted in the group
    * - A multicast slot and other slots of its input
      - Up to two slots per input per cycle, one per bank, on disjoint outputs.
        The others wait

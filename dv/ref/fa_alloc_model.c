@@ -18,6 +18,8 @@ enum { EAST, WEST, NORTH, SOUTH, LOCAL, PORTS };
 #define TARGET 75.0
 #define URGENT_AFTER 8
 #define REQUESTERS (PORTS * MAX_BANKS)
+#define PAIRS (PORTS * VCS)
+#define ENTRIES (MAX_BANKS * VCS)
 
 static long window = 2500;
 static int single_flow;
@@ -61,6 +63,8 @@ struct nomination {
     unsigned outputs;
     int first;
     unsigned blocked;
+    /* Outputs for which the nominated slot is held */
+    unsigned held;
 };
 
 struct input {
@@ -81,9 +85,11 @@ struct input {
     int slot_hold[MAX_BANKS][PORTS][VCS];
     int vc_pointer[MAX_BANKS][PORTS];
     struct nomination nominated[MAX_BANKS];
-    /* Arbiter forms: above[a][b] is set when a is above b */
-    unsigned char output_above[MAX_BANKS][PORTS][PORTS];
-    unsigned char group_above[MAX_BANKS][PORTS][VCS][VCS];
+    /* Arbiter forms: above[a][b] is set when a is above b. Each bank has one
+     * arbiter over its (output, group) pairs, and each output one over the
+     * (bank, group) entries of both banks that settles a clash of the banks */
+    unsigned char pair_above[MAX_BANKS][PAIRS][PAIRS];
+    unsigned char bank_above[PORTS][ENTRIES][ENTRIES];
     /* Held slot plus one per bank, output and group, 0 when none */
     int held[MAX_BANKS][PORTS][VCS];
 };
@@ -253,22 +259,18 @@ static void output_stage_arbiters(struct sim *sim, struct grant grants[PORTS])
                 /*
                  * An owed requester keeps its group from the requesters below
                  * it from the second cycle on, when its held slot can ask
-                 * again, until it is granted there or its hold ends
+                 * again, until it is granted there
                  */
-                for (g = 0; g < VCS; g++) {
-                    if (!(out->owed_by[g] & (1u << r)))
-                        continue;
-                    if (held_slot(in, bank, o, g) < 0)
-                        out->owed_by[g] &= ~(1u << r);
-                    else if (out->owed_since[g][r] < sim->cycle - 1 && has_room(out, o, g))
+                for (g = 0; g < VCS; g++)
+                    if ((out->owed_by[g] & (1u << r)) && out->owed_since[g][r] < sim->cycle - 1 &&
+                        has_room(out, o, g))
                         reserve[g] |= 1u << r;
-                }
                 if (!nom->valid || !(nom->outputs & (1u << o)))
                     continue;
                 if (out->last_input == i && out->last_slot == nom->slot)
                     continue;
                 g = group_of(in, nom->slot, o);
-                if (held_slot(in, bank, o, g) == nom->slot)
+                if (nom->held & (1u << o))
                     held_ask[g] |= 1u << r;
                 if (has_room(out, o, in->slot[nom->slot].out_vc[o]))
                     ask[g] |= 1u << r;
@@ -374,82 +376,114 @@ static void output_stage(struct sim *sim, struct grant grants[PORTS])
 }
 
 /*
- * Input stage with arbiters: per bank an output, then a group there, both by
- * arbiter, then the held slot of the group or the next slot from its pointer
+ * Input stage with arbiters. Each bank takes its top (output, group) pair
+ * among those it has a candidate for. When both banks take the same output,
+ * the output's bank arbiter decides which one keeps it, and the other bank
+ * takes its next pair among the outputs left. A bank never nominates the
+ * output the other bank took. The slot is the held slot of the group or the
+ * next one from the group's pointer.
  */
+static unsigned offer_of(const struct sim *sim, const struct input *in, int bank, int s, long cycle)
+{
+    const struct slot *slot = &in->slot[s];
+    unsigned offer = 0;
+
+    if (!slot->busy || slot->routed > cycle || bank_of(sim, s) != bank)
+        return 0;
+    for (int o = 0; o < PORTS; o++) {
+        int h = held_slot(in, bank, o, group_of(in, s, o));
+
+        if ((slot->pending & (1u << o)) && has_room(&sim->out[o], o, slot->out_vc[o]) && (h < 0 || h == s))
+            offer |= 1u << o;
+    }
+    return offer;
+}
+
+static unsigned pairs_of(const struct input *in, const unsigned offer[SLOTS], unsigned outputs)
+{
+    unsigned pairs = 0;
+
+    for (int s = 0; s < SLOTS; s++)
+        for (int o = 0; o < PORTS; o++)
+            if (offer[s] & outputs & (1u << o))
+                pairs |= 1u << (o * VCS + group_of(in, s, o));
+    return pairs;
+}
+
+static int slot_for(struct input *in, int bank, const unsigned offer[SLOTS], int output, int group)
+{
+    int held = held_slot(in, bank, output, group);
+    int *pointer = &in->slot_pointer[bank][output][group];
+    int chosen = -1;
+
+    if (held >= 0)
+        return held;
+    for (int k = 0; k < SLOTS && chosen < 0; k++) {
+        int s = (*pointer + k) % SLOTS;
+
+        if ((offer[s] & (1u << output)) && group_of(in, s, output) == group)
+            chosen = s;
+    }
+    *pointer = (chosen + 1) % SLOTS;
+    return chosen;
+}
+
 static void input_stage_arbiters(struct sim *sim, long cycle, struct nomination next[PORTS][MAX_BANKS])
 {
     for (int i = 0; i < PORTS; i++) {
         struct input *in = &sim->in[i];
+        unsigned offer[MAX_BANKS][SLOTS];
+        int top[MAX_BANKS];
+        int lead = 0;
         unsigned taken = 0;
-        int first = in->first_bank;
+        unsigned keep_off = 0;
+
+        for (int bank = 0; bank < MAX_BANKS; bank++) {
+            next[i][bank].valid = 0;
+            for (int s = 0; s < SLOTS; s++)
+                offer[bank][s] = offer_of(sim, in, bank, s, cycle);
+            top[bank] = arbiter_pick(&in->pair_above[bank][0][0], PAIRS, pairs_of(in, offer[bank], ~0u));
+        }
+        if (top[0] >= 0 && top[1] >= 0) {
+            int x = top[0] / VCS;
+
+            if (top[1] / VCS == x) {
+                unsigned clash = 1u << (top[0] % VCS) | 1u << (VCS + top[1] % VCS);
+
+                lead = arbiter_pick(&in->bank_above[x][0][0], ENTRIES, clash) / VCS;
+            } else {
+                keep_off = 1u << (top[1] / VCS);
+            }
+        }
 
         for (int order = 0; order < MAX_BANKS; order++) {
-            int bank = (first + order) % MAX_BANKS;
-            unsigned offer[SLOTS];
-            unsigned wanted = 0;
-            unsigned any = 0;
-            unsigned groups = 0;
+            int bank = order == 0 ? lead : 1 - lead;
+            int pair = order == 0 ? top[bank]
+                                  : arbiter_pick(&in->pair_above[bank][0][0], PAIRS,
+                                                 pairs_of(in, offer[bank], ~taken));
+            struct nomination *nom = &next[i][bank];
             int output;
             int group;
-            int chosen = -1;
-            int held;
+            int chosen;
 
-            next[i][bank].valid = 0;
-            next[i][bank].urgent = 0;
-            next[i][bank].first = order == 0;
-            next[i][bank].blocked = 0;
-            for (int s = 0; s < SLOTS; s++) {
-                const struct slot *slot = &in->slot[s];
-
-                offer[s] = 0;
-                if (!slot->busy || slot->routed > cycle || bank_of(sim, s) != bank)
-                    continue;
-                for (int o = 0; o < PORTS; o++) {
-                    int h = held_slot(in, bank, o, group_of(in, s, o));
-
-                    if ((slot->pending & (1u << o)) && has_room(&sim->out[o], o, slot->out_vc[o]) &&
-                        (h < 0 || h == s))
-                        offer[s] |= 1u << o;
-                }
-                wanted |= offer[s];
-                offer[s] &= ~taken;
-                any |= offer[s];
-            }
-            /* The order swaps when the first bank takes an output the second wanted */
-            if (order == 1 && (wanted & taken))
-                in->first_bank = 1 - first;
-            if (!any)
+            if (pair < 0)
                 continue;
+            output = pair / VCS;
+            group = pair % VCS;
+            chosen = slot_for(in, bank, offer[bank], output, group);
+            arbiter_move(&in->pair_above[bank][0][0], PAIRS, pair);
+            arbiter_move(&in->bank_above[output][0][0], ENTRIES, bank * VCS + group);
 
-            output = arbiter_pick(&in->output_above[bank][0][0], PORTS, any);
-            for (int s = 0; s < SLOTS; s++)
-                if (offer[s] & (1u << output))
-                    groups |= 1u << group_of(in, s, output);
-            group = arbiter_pick(&in->group_above[bank][output][0][0], VCS, groups);
-            held = held_slot(in, bank, output, group);
-            if (held >= 0) {
-                chosen = held;
-            } else {
-                int *pointer = &in->slot_pointer[bank][output][group];
-
-                for (int k = 0; k < SLOTS && chosen < 0; k++) {
-                    int s = (*pointer + k) % SLOTS;
-
-                    if ((offer[s] & (1u << output)) && group_of(in, s, output) == group)
-                        chosen = s;
-                }
-                *pointer = (chosen + 1) % SLOTS;
-            }
-            arbiter_move(&in->output_above[bank][0][0], PORTS, output);
-            arbiter_move(&in->group_above[bank][output][0][0], VCS, group);
-
-            next[i][bank].valid = 1;
-            next[i][bank].slot = chosen;
-            next[i][bank].output = output;
-            next[i][bank].vc = group;
-            next[i][bank].outputs = offer[chosen];
-            taken |= offer[chosen];
+            nom->valid = 1;
+            nom->slot = chosen;
+            nom->output = output;
+            nom->vc = group;
+            nom->outputs = offer[bank][chosen] & ~taken & (order == 0 ? ~keep_off : ~0u);
+            nom->held = 0;
+            for (int o = 0; o < PORTS; o++)
+                if ((nom->outputs & (1u << o)) && held_slot(in, bank, o, group_of(in, chosen, o)) == chosen)
+                    nom->held |= 1u << o;
+            taken |= nom->outputs;
         }
     }
 }
@@ -606,8 +640,11 @@ static void apply_grants(struct sim *sim, const struct grant grants[PORTS], unsi
                 int o = nom->output;
 
                 /* A miss of the chosen output holds the slot while its branch is pending */
-                if (!(sent & (1u << o)) && (slot->pending & (1u << o)) && held_slot(in, bank, o, nom->vc) < 0)
+                /* and the pointer goes on from just past it when the hold ends */
+                if (!(sent & (1u << o)) && (slot->pending & (1u << o)) && held_slot(in, bank, o, nom->vc) < 0) {
                     in->held[bank][o][nom->vc] = nom->slot + 1;
+                    in->slot_pointer[bank][o][nom->vc] = (nom->slot + 1) % SLOTS;
+                }
                 for (int k = 0; k < PORTS; k++)
                     if ((sent & (1u << k)) && held_slot(in, bank, k, group_of(in, nom->slot, k)) == nom->slot)
                         in->held[bank][k][group_of(in, nom->slot, k)] = 0;
@@ -873,11 +910,10 @@ static int run(const struct form *form, int seed, double busy[PORTS])
             arbiter_reset(&sim->out[p].requester_above[v][0][0], REQUESTERS);
         }
         arbiter_reset(&sim->out[p].group_above[0][0], VCS);
-        for (int bank = 0; bank < MAX_BANKS; bank++) {
-            arbiter_reset(&sim->in[p].output_above[bank][0][0], PORTS);
-            for (int o = 0; o < PORTS; o++)
-                arbiter_reset(&sim->in[p].group_above[bank][o][0][0], VCS);
-        }
+        for (int bank = 0; bank < MAX_BANKS; bank++)
+            arbiter_reset(&sim->in[p].pair_above[bank][0][0], PAIRS);
+        for (int o = 0; o < PORTS; o++)
+            arbiter_reset(&sim->in[p].bank_above[o][0][0], ENTRIES);
     }
 
     for (long cycle = 0; cycle < cycles && !status; cycle++)
@@ -915,7 +951,7 @@ int main(int argc, char **argv)
         {"one nomination, outcome known at once", 1, 1, 0, 0},
         {"one nomination, review rules", 1, 0, 1, 0},
         {"two banks, review rules", 2, 0, 1, 0},
-        {"two banks, arbiters, holds and owed requesters", 2, 0, 1, 1},
+        {"two banks, pair arbiters, holds and owed requesters", 2, 0, 1, 1},
     };
     int seeds[16];
     int count = 0;

@@ -1,8 +1,9 @@
 // Input stage of the allocator for one input. In cycle 1 each slot memory bank
-// nominates one of its slots with every pending branch that has room, and the
-// bank that goes first leaves its outputs out of the other bank's choice. In
-// cycle 2 the registered nominations go to the output stages, and the grants
-// that come back are the departures and move each bank's pointers.
+// takes its least recently nominated (output, group) pair that has a
+// candidate, and nominates a slot of that group with every branch that has
+// room. When both banks take the same output, an arbiter of that output over
+// the entries of both banks decides, and the other bank takes its next pair.
+// The outcome, a cycle later, starts or ends the hold of a missed slot.
 
 module fa_alloc_in
   import fa_pkg::*;
@@ -30,11 +31,13 @@ module fa_alloc_in
   localparam int unsigned BankIdxWidth = SlotWidth - 1;
   localparam int unsigned Vc2Base = Vc2 * SlotsPerVc;
 
-  // The output pointers share these vectors, so they are never narrower than
-  // NumPorts, also in the reduced build with three slots per bank
-  localparam int unsigned VecWidth = (BankSlots > NumPorts) ? BankSlots : NumPorts;
+  localparam int unsigned VecWidth = BankSlots;
+  localparam int unsigned NumPairs = NumPorts * NumVcs;
+  localparam int unsigned NumEntries = NumBanks * NumVcs;
 
   typedef logic [VecWidth-1:0] vec_t;
+  typedef logic [NumPairs-1:0] pair_vec_t;
+  typedef logic [NumEntries-1:0] entry_vec_t;
   typedef logic [BankSlots-1:0] bank_vec_t;
   typedef logic [NumPorts-1:0] port_vec_t;
   typedef logic [NumTorus-1:0][VcWidth-1:0] torus_vc_t;
@@ -60,16 +63,23 @@ module fa_alloc_in
     return (upper != '0) ? first_one(upper) : first_one(request);
   endfunction
 
-  function automatic vec_t mask_at(input vec_t onehot);
-    return prefix_or(onehot);
-  endfunction
-
   function automatic vec_t mask_after(input vec_t onehot);
     return prefix_or(onehot << 1);
   endfunction
 
-  function automatic port_vec_t port_pick(input port_vec_t request, input port_vec_t mask);
-    return port_vec_t'(rr_pick(vec_t'(request), vec_t'(mask)));
+  // Winner of a least-recently-used order, read from its arbiter
+  function automatic pair_vec_t top_pick(input pair_vec_t request,
+                                         input logic [NumPairs-1:0][NumPairs-1:0] above);
+    pair_vec_t result;
+    for (int p = 0; p < NumPairs; p++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int q = 0; q < NumPairs; q++) begin
+        beaten = beaten || (request[q] && above[q][p]);
+      end
+      result[p] = request[p] && !beaten;
+    end
+    return result;
   endfunction
 
   // Slot s of bank b sits at bank position s / 2
@@ -153,170 +163,180 @@ module fa_alloc_in
     end
   end
 
-  // Pointers. Each bank has an output pointer, a VC pointer per output and a
-  // slot pointer per output and VC.
+  // Hold state and slot pointers per bank, output and group. The pointer is a
+  // mask of the positions at or above it.
   typedef logic [NumVcs-1:0] vc_vec_t;
 
-  logic      [NumBanks-1:0][NumPorts-1:0]              out_mask_q;
-  vc_vec_t                                             vc_mask_q  [NumBanks] [NumPorts];
-  logic      [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0]  hold_q;
-  bank_vec_t                                           slot_mask_q[NumBanks] [NumPorts] [NumVcs];
+  logic      [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] hold_q;
+  bank_vec_t                                          held_pick_q[NumBanks][NumPorts][NumVcs];
+  bank_vec_t                                          ptr_mask_q [NumBanks][NumPorts][NumVcs];
 
-  // Per-output picks of both banks. These do not depend on the chosen output,
-  // so they all run in parallel ahead of the serial part. The slots of one
-  // output are grouped by the VC their branch takes there, the pool at the
-  // local output, so a VC that has room only now and then keeps its own turn.
-  bank_vec_t                                           column     [NumBanks] [NumPorts] [NumVcs];
-  vc_vec_t                                             vc_has     [NumBanks] [NumPorts];
-  vc_vec_t                                             vc_pick    [NumBanks] [NumPorts];
-  bank_vec_t                                           pick       [NumBanks] [NumPorts];
-  port_vec_t                                           pick_branch[NumBanks] [NumPorts];
-  port_vec_t                                           cand_out   [NumBanks];
+  // Group of every branch: the branch VC at a torus output, the pool at the
+  // local output
+  logic      [NumSlots-1:0][NumPorts-1:0][NumVcs-1:0] in_group;
 
-  function automatic vc_vec_t vc_rr_pick(input vc_vec_t request, input vc_vec_t mask);
-    return vc_vec_t'(rr_pick(vec_t'(request), vec_t'(mask)));
-  endfunction
+  for (genvar s = 0; s < NumSlots; s++) begin : g_group
+    for (genvar o = 0; o < NumPorts; o++) begin : g_out
+      for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+        if (o == PortLocal) begin : g_local
+          assign in_group[s][o][v] = (pool_of(s) == VcWidth'(v));
+        end else begin : g_torus
+          assign in_group[s][o][v] = (branch_vc[s][o] == VcWidth'(v));
+        end
+      end
+    end
+  end
+
+  // A held slot is the only candidate of its group, also for nominations of
+  // other pairs, so no other slot of the bank takes the group's grant
+  logic [NumSlots-1:0][NumPorts-1:0] offer;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_offer
+    localparam int unsigned B = s % NumBanks;
+    localparam int unsigned K = s / NumBanks;
+
+    for (genvar o = 0; o < NumPorts; o++) begin : g_out
+      logic [NumVcs-1:0] kept_off;
+
+      for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+        assign kept_off[v] = in_group[s][o][v] && hold_q[B][o][v] && !held_pick_q[B][o][v][K];
+      end
+
+      assign offer[s][o] = cand[s][o] && (kept_off == '0);
+    end
+  end
+
+  // Per pair and bank: the group's column, its slot and that slot's branches.
+  // These do not depend on the chosen pair, so they all run in parallel.
+  bank_vec_t column     [NumBanks] [NumPairs];
+  bank_vec_t pick       [NumBanks] [NumPairs];
+  port_vec_t pick_branch[NumBanks] [NumPairs];
+  pair_vec_t pair_has   [NumBanks];
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_pick
     for (genvar o = 0; o < NumPorts; o++) begin : g_out
-      bank_vec_t vc_slot_pick[NumVcs];
+      for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+        localparam int unsigned P = o * NumVcs + v;
 
-      for (genvar k = 0; k < BankSlots; k++) begin : g_position
-        localparam int unsigned S = slot_of(b, k);
+        for (genvar k = 0; k < BankSlots; k++) begin : g_position
+          assign column[b][P][k] = offer[slot_of(b, k)][o] && in_group[slot_of(b, k)][o][v];
+        end
 
-        for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-          if (o == PortLocal) begin : g_local
-            assign column[b][o][v][k] = cand[S][o] && (pool_of(S) == VcWidth'(v));
-          end else begin : g_torus
-            assign column[b][o][v][k] = cand[S][o] && (branch_vc[S][o] == VcWidth'(v));
+        assign pair_has[b][P] = (column[b][P] != '0);
+        assign pick[b][P] = bank_vec_t'(rr_pick(vec_t'(column[b][P]), vec_t'(ptr_mask_q[b][o][v])));
+
+        always_comb begin
+          pick_branch[b][P] = '0;
+          for (int k = 0; k < BankSlots; k++) begin
+            pick_branch[b][P] |= offer[slot_of(b, k)] & {NumPorts{pick[b][P][k]}};
           end
         end
       end
-
-      for (genvar v = 0; v < NumVcs; v++) begin : g_vc_pick
-        assign vc_has[b][o][v] = (column[b][o][v] != '0);
-        assign vc_slot_pick[v] = bank_vec_t'(rr_pick(vec_t'(column[b][o][v]),
-                                                     vec_t'(slot_mask_q[b][o][v])));
-      end
-
-      assign vc_pick[b][o] = vc_rr_pick(vc_has[b][o], vc_mask_q[b][o]);
-
-      always_comb begin
-        pick[b][o] = '0;
-        for (int v = 0; v < NumVcs; v++) begin
-          pick[b][o] |= vc_slot_pick[v] & {BankSlots{vc_pick[b][o][v]}};
-        end
-      end
-
-      assign cand_out[b][o] = (vc_has[b][o] != '0);
-
-      always_comb begin
-        pick_branch[b][o] = '0;
-        for (int k = 0; k < BankSlots; k++) begin
-          pick_branch[b][o] |= cand[slot_of(b, k)] & {NumPorts{pick[b][o][k]}};
-        end
-      end
     end
   end
 
-  // A bank whose nominations have missed their chosen output for UrgentAfter
-  // cycles in a row turns urgent. It goes first, keeps to the output it missed
-  // and asks the output stages for priority. The round robins alone can fall
-  // into a schedule that serves every other request of an output in the cycles
-  // in which one slot asks, and this ends it.
-  localparam int unsigned UrgentAfter = 8;
-  localparam int unsigned MissWidth = $clog2(UrgentAfter + 1);
+  // Pair arbiters. Each bank's top pair is read from its arbiter's order,
+  // and the arbiter itself picks the pair that is nominated.
+  logic      [NumPairs-1:0][NumPairs-1:0] pair_above   [NumBanks];
+  pair_vec_t                              pair_request [NumBanks];
+  pair_vec_t                              chosen_pair  [NumBanks];
+  logic      [NumBanks-1:0]               chosen_valid;
+  pair_vec_t                              top          [NumBanks];
+  port_vec_t                              top_out      [NumBanks];
+  port_vec_t                              top_branch   [NumBanks];
 
-  logic      [NumBanks-1:0][MissWidth-1:0] miss_cnt_q;
-  port_vec_t                               urgent_out_q[NumBanks];
-  logic      [NumBanks-1:0]                urgent;
-  port_vec_t                               bank_cand   [NumBanks];
+  for (genvar b = 0; b < NumBanks; b++) begin : g_top
+    assign top[b] = top_pick(pair_has[b], pair_above[b]);
 
-  // Only the bank that goes first keeps to its missed output
+    always_comb begin
+      top_out[b]    = '0;
+      top_branch[b] = '0;
+      for (int p = 0; p < NumPairs; p++) begin
+        top_out[b][p/NumVcs] |= top[b][p];
+        top_branch[b] |= pick_branch[b][p] & {NumPorts{top[b][p]}};
+      end
+    end
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_urgent
-    assign urgent[b] = (miss_cnt_q[b] == MissWidth'(UrgentAfter)) &&
-        ((cand_out[b] & urgent_out_q[b]) != '0);
-    assign bank_cand[b] = urgent[b] ? (cand_out[b] & urgent_out_q[b]) : cand_out[b];
+    fa_lru_arb #(
+        .N(NumPairs)
+    ) u_pair_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .request(pair_request[b]),
+        .move   (chosen_valid[b]),
+        .grant  (chosen_pair[b]),
+        .above  (pair_above[b])
+    );
   end
 
-  // Bank order as 2:1 selects in front of the serial part
-  logic      first_q;
-  logic      lead_bank;
-  port_vec_t lead_cand;
-  port_vec_t lead_mask;
-  port_vec_t lead_pick_branch [NumPorts];
-  port_vec_t trail_cand;
-  port_vec_t trail_mask;
-  port_vec_t trail_pick_branch[NumPorts];
+  // Clash of the banks on one output. The entry of bank b and group v is
+  // b * NumVcs + v in the output's arbiter.
+  logic      [NumEntries-1:0][NumEntries-1:0] entry_above    [NumPorts];
+  logic                                       clash;
+  logic                                       lead_bank;
+  port_vec_t                                  lead_branch;
+  port_vec_t                                  lead_pairs_out;
+  pair_vec_t                                  trail_shut;
 
-  assign lead_bank  = (urgent == 2'b01) ? 1'b0 : (urgent == 2'b10) ? 1'b1 : first_q;
-  assign lead_cand  = lead_bank ? bank_cand[1] : bank_cand[0];
-  assign lead_mask  = lead_bank ? out_mask_q[1] : out_mask_q[0];
-  assign trail_cand = lead_bank ? cand_out[0] : cand_out[1];
-  assign trail_mask = lead_bank ? out_mask_q[0] : out_mask_q[1];
-
-  for (genvar o = 0; o < NumPorts; o++) begin : g_order
-    assign lead_pick_branch[o]  = lead_bank ? pick_branch[1][o] : pick_branch[0][o];
-    assign trail_pick_branch[o] = lead_bank ? pick_branch[0][o] : pick_branch[1][o];
-  end
-
-  // Serial part: the first bank's output and branches, then the second bank's
-  // output among what is left
-  port_vec_t lead_out;
-  port_vec_t lead_branch;
-  port_vec_t trail_left;
-  port_vec_t trail_out;
-  port_vec_t trail_branch;
-  port_vec_t blocked;
-
-  assign lead_out = port_pick(lead_cand, lead_mask);
+  assign clash = (top_out[0] & top_out[1]) != '0;
 
   always_comb begin
-    lead_branch = '0;
+    lead_bank = 1'b0;
     for (int o = 0; o < NumPorts; o++) begin
-      lead_branch |= lead_pick_branch[o] & {NumPorts{lead_out[o]}};
+      for (int v0 = 0; v0 < NumVcs; v0++) begin
+        for (int v1 = 0; v1 < NumVcs; v1++) begin
+          if (top[0][o*NumVcs+v0] && top[1][o*NumVcs+v1] && entry_above[o][NumVcs+v1][v0]) begin
+            lead_bank = 1'b1;
+          end
+        end
+      end
     end
   end
 
-  assign trail_left = trail_cand & ~lead_branch;
-  assign trail_out  = port_pick(trail_left, trail_mask);
+  // Without a clash bank 0 leaves bank 1's output alone
+  assign lead_branch = lead_bank ? top_branch[1] : (top_branch[0] & ~(top_out[1] & {NumPorts{!clash}}));
+  assign lead_pairs_out = lead_branch;
 
   always_comb begin
-    trail_branch = '0;
-    for (int o = 0; o < NumPorts; o++) begin
-      trail_branch |= trail_pick_branch[o] & {NumPorts{trail_out[o]}};
+    for (int p = 0; p < NumPairs; p++) begin
+      trail_shut[p] = lead_pairs_out[p/NumVcs];
     end
-    trail_branch = trail_branch & ~lead_branch;
   end
 
-  assign blocked = lead_branch & trail_cand;
+  assign pair_request[0] = lead_bank ? (pair_has[0] & ~trail_shut) : pair_has[0];
+  assign pair_request[1] = lead_bank ? pair_has[1] : (pair_has[1] & ~trail_shut);
 
-  // Back to banks, and the chosen slot of each bank
-  port_vec_t                               chosen_out   [NumBanks];
+  // The chosen slot of each bank
   port_vec_t                               chosen_branch[NumBanks];
-  logic      [NumBanks-1:0]                chosen_valid;
+  port_vec_t                               chosen_out   [NumBanks];
   bank_vec_t                               chosen_pick  [NumBanks];
-  vc_vec_t                                 chosen_class [NumBanks];
   logic      [NumBanks-1:0][SlotWidth-1:0] chosen_slot;
   torus_vc_t                               chosen_vc    [NumBanks];
   logic      [NumBanks-1:0][  VcWidth-1:0] chosen_pool;
+  port_vec_t                               chosen_held  [NumBanks];
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_chosen
-    logic [BankIdxWidth-1:0] position;
-
-    assign chosen_out[b]    = (lead_bank == 1'(b)) ? lead_out : trail_out;
-    assign chosen_branch[b] = (lead_bank == 1'(b)) ? lead_branch : trail_branch;
-    assign chosen_valid[b]  = port_on && (chosen_out[b] != '0);
+    logic      [BankIdxWidth-1:0] position;
+    port_vec_t                    branch_all;
 
     always_comb begin
-      chosen_pick[b]  = '0;
-      chosen_class[b] = '0;
-      for (int o = 0; o < NumPorts; o++) begin
-        chosen_pick[b] |= pick[b][o] & {BankSlots{chosen_out[b][o]}};
-        chosen_class[b] |= vc_pick[b][o] & {NumVcs{chosen_out[b][o]}};
+      chosen_pick[b] = '0;
+      chosen_out[b]  = '0;
+      branch_all     = '0;
+      for (int p = 0; p < NumPairs; p++) begin
+        chosen_pick[b] |= pick[b][p] & {BankSlots{chosen_pair[b][p]}};
+        chosen_out[b][p/NumVcs] |= chosen_pair[b][p];
+        branch_all |= pick_branch[b][p] & {NumPorts{chosen_pair[b][p]}};
       end
     end
+
+    if (b == 0) begin : g_bank0
+      assign chosen_branch[b] = lead_bank ? (branch_all & ~lead_branch) : lead_branch;
+    end else begin : g_bank1
+      assign chosen_branch[b] = lead_bank ? lead_branch : (branch_all & ~lead_branch);
+    end
+
+    assign chosen_valid[b] = port_on && (chosen_pair[b] != '0);
 
     // One-hot to binary, one OR tree per index bit
     always_comb begin
@@ -337,26 +357,62 @@ module fa_alloc_in
       end
     end
 
+    // Outputs whose group holds the chosen slot. Any other slot of a held
+    // group offers no branch there, so a held group on a branch means ours.
+    always_comb begin
+      chosen_held[b] = '0;
+      for (int o = 0; o < NumPorts; o++) begin
+        for (int k = 0; k < BankSlots; k++) begin
+          for (int v = 0; v < NumVcs; v++) begin
+            if (chosen_pick[b][k] && in_group[slot_of(b, k)][o][v] && hold_q[b][o][v]) begin
+              chosen_held[b][o] = chosen_branch[b][o];
+            end
+          end
+        end
+      end
+    end
+
     assign slot.rd_valid[b] = chosen_valid[b];
     assign slot.rd_slot[b]  = chosen_slot[b];
   end
 
-  // Nomination registers. The bank that went first and the outputs it took
-  // from the other bank are kept for the order update.
+  // Output arbiters over the entries of both banks. The nominations name
+  // disjoint outputs, so each arbiter moves for one entry at most.
+  for (genvar o = 0; o < NumPorts; o++) begin : g_entry
+    entry_vec_t entry_request;
+    // The request is the moving entry itself
+    // verilator lint_off UNUSEDSIGNAL
+    entry_vec_t entry_grant;
+    // verilator lint_on UNUSEDSIGNAL
+
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+        assign entry_request[b*NumVcs+v] = chosen_valid[b] && chosen_pair[b][o*NumVcs+v];
+      end
+    end
+
+    fa_lru_arb #(
+        .N(NumEntries)
+    ) u_entry_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .request(entry_request),
+        .move   (entry_request != '0),
+        .grant  (entry_grant),
+        .above  (entry_above[o])
+    );
+  end
+
+  // Nomination registers
   logic      [NumBanks-1:0]                valid_q;
   logic      [NumBanks-1:0][SlotWidth-1:0] slot_q;
-  bank_vec_t                               pick_q    [NumBanks];
-  port_vec_t                               out_q     [NumBanks];
-  vc_vec_t                                 class_q   [NumBanks];
-  logic      [NumBanks-1:0]                repeat_q;
-  logic      [NumBanks-1:0]                repeat_now;
-  port_vec_t                               branch_q  [NumBanks];
-  torus_vc_t                               vc_q      [NumBanks];
+  bank_vec_t                               pick_q  [NumBanks];
+  pair_vec_t                               pair_q  [NumBanks];
+  port_vec_t                               branch_q[NumBanks];
+  torus_vc_t                               vc_q    [NumBanks];
   logic      [NumBanks-1:0][  VcWidth-1:0] pool_q;
   logic      [NumBanks-1:0]                resp_q;
-  logic      [NumBanks-1:0]                urgent_q;
-  logic                                    lead_q;
-  port_vec_t                               blocked_q;
+  port_vec_t                               held_q  [NumBanks];
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_nom_reg
     always_ff @(posedge clk) begin
@@ -364,26 +420,22 @@ module fa_alloc_in
         valid_q[b]  <= 1'b0;
         slot_q[b]   <= '0;
         pick_q[b]   <= '0;
-        out_q[b]    <= '0;
-        class_q[b]  <= '0;
-        repeat_q[b] <= 1'b0;
+        pair_q[b]   <= '0;
         branch_q[b] <= '0;
         vc_q[b]     <= '0;
         pool_q[b]   <= '0;
         resp_q[b]   <= 1'b0;
-        urgent_q[b] <= 1'b0;
+        held_q[b]   <= '0;
       end else begin
         valid_q[b]  <= chosen_valid[b];
         slot_q[b]   <= chosen_slot[b];
         pick_q[b]   <= chosen_pick[b];
-        out_q[b]    <= chosen_out[b];
-        class_q[b]  <= chosen_class[b];
-        repeat_q[b] <= repeat_now[b];
+        pair_q[b]   <= chosen_pair[b];
         branch_q[b] <= chosen_branch[b];
         vc_q[b]     <= chosen_vc[b];
         pool_q[b]   <= chosen_pool[b];
         resp_q[b]   <= vc2_resp && (chosen_pool[b] == VcWidth'(Vc2));
-        urgent_q[b] <= urgent[b];
+        held_q[b]   <= chosen_held[b];
       end
     end
 
@@ -393,17 +445,7 @@ module fa_alloc_in
     assign nom.vc[b]     = vc_q[b];
     assign nom.pool[b]   = pool_q[b];
     assign nom.resp[b]   = resp_q[b];
-    assign nom.held[b]   = {NumPorts{urgent_q[b] && port_on}};
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !port_on) begin
-      lead_q    <= 1'b0;
-      blocked_q <= '0;
-    end else begin
-      lead_q    <= lead_bank;
-      blocked_q <= blocked;
-    end
+    assign nom.held[b]   = held_q[b] & {NumPorts{port_on}};
   end
 
   // Departures. The two nominations name disjoint outputs, so each grant
@@ -415,14 +457,62 @@ module fa_alloc_in
     assign live[b]   = valid_q[b] && port_on;
     assign depart[b] = granted & branch_q[b] & {NumPorts{live[b]}};
 
-    // A nomination of the slot that its chosen output grants in this cycle will
-    // be ignored there, and its miss must not hold the slot pointer on a slot
-    // that has just been served
-    assign repeat_now[b] = (chosen_pick[b] == pick_q[b]) && ((depart[b] & chosen_out[b]) != '0);
-
     assign slot.depart[b]    = depart[b];
     assign slot.sel_valid[b] = (depart[b] != '0);
     assign slot.sel_slot[b]  = slot_q[b];
+  end
+
+  // Holds and pointers. A miss of the chosen pair's output holds the slot if
+  // the branch is still pending and the group holds none. A branch granted by
+  // the slot's previous nomination is no longer pending, so a repeated
+  // nomination that its output ignores starts nothing. The hold ends when the
+  // held branch leaves or is gone, and the pointer then goes on from just past
+  // the held slot, where a hold start puts it.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_hold
+    for (genvar o = 0; o < NumPorts; o++) begin : g_out
+      for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+        localparam int unsigned P = o * NumVcs + v;
+
+        logic missed;
+        logic held_pend;
+        logic held_left;
+        logic nominated;
+
+        assign missed = live[b] && pair_q[b][P] && !depart[b][o] && pend[slot_q[b]][o];
+
+        always_comb begin
+          held_pend = 1'b0;
+          for (int k = 0; k < BankSlots; k++) begin
+            held_pend |= held_pick_q[b][o][v][k] && pend[slot_of(b, k)][o];
+          end
+        end
+
+        assign held_left = !held_pend || (depart[b][o] && pick_q[b] == held_pick_q[b][o][v]);
+        assign nominated = chosen_valid[b] && chosen_pair[b][P];
+
+        always_ff @(posedge clk) begin
+          if (!rst_n || !port_on) begin
+            hold_q[b][o][v]      <= 1'b0;
+            held_pick_q[b][o][v] <= '0;
+          end else if (hold_q[b][o][v]) begin
+            if (held_left) hold_q[b][o][v] <= 1'b0;
+          end else if (missed) begin
+            hold_q[b][o][v]      <= 1'b1;
+            held_pick_q[b][o][v] <= pick_q[b];
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            ptr_mask_q[b][o][v] <= '0;
+          end else if (missed && !hold_q[b][o][v]) begin
+            ptr_mask_q[b][o][v] <= bank_vec_t'(mask_after(vec_t'(pick_q[b])));
+          end else if (nominated) begin
+            ptr_mask_q[b][o][v] <= bank_vec_t'(mask_after(vec_t'(chosen_pick[b])));
+          end
+        end
+      end
+    end
   end
 
   // The straight output took the ring's mark with our VC2 flit
@@ -432,126 +522,6 @@ module fa_alloc_in
     assign slot.bubble = granted[Straight] && grant_mark[Straight];
   end else begin : g_no_bubble
     assign slot.bubble = 1'b0;
-  end
-
-  // Bank order: after the first bank is granted an output that it took from the
-  // other bank, the other bank goes first
-  logic swap;
-
-  assign swap = ((depart[0] | depart[1]) & blocked_q) != '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      first_q <= 1'b0;
-    end else if (swap) begin
-      first_q <= !lead_q;
-    end
-  end
-
-  // Pointer updates. A grant moves the output pointer past the first granted
-  // output, and a miss parks it on the first nominated output. The VC and slot
-  // pointers of the chosen output move past the nominated VC and slot at the
-  // nomination, because the outcome comes a cycle late and the next nomination
-  // should ask for another slot. A miss of the chosen output puts both back on
-  // the missed VC and slot and holds them there, so that slot is asked for in
-  // every cycle until it is granted or is no longer a candidate. Moving on
-  // after a miss lets a slot come round only in every other cycle, and an
-  // output that serves this input every other cycle can then miss it for ever.
-  for (genvar b = 0; b < NumBanks; b++) begin : g_pointer
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        out_mask_q[b] <= '0;
-      end else if (live[b]) begin
-        if (depart[b] != '0) begin
-          out_mask_q[b] <= port_vec_t'(mask_after(vec_t'(port_pick(depart[b], out_mask_q[b]))));
-        end else begin
-          out_mask_q[b] <= port_vec_t'(mask_at(vec_t'(port_pick(branch_q[b], out_mask_q[b]))));
-        end
-      end
-    end
-
-    for (genvar o = 0; o < NumPorts; o++) begin : g_out
-      vc_vec_t vc_missed;
-      vc_vec_t vc_retry;
-
-      // The VC pointer moves past the VC of each nomination of this output, and
-      // a miss parks it on the missed VC while its slot is held
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          vc_mask_q[b][o] <= '0;
-        end else if (vc_missed != '0) begin
-          vc_mask_q[b][o] <= vc_vec_t'(mask_at(vec_t'(vc_missed)));
-        end else if (chosen_valid[b] && chosen_out[b][o] && (vc_retry == '0)) begin
-          vc_mask_q[b][o] <= vc_vec_t'(mask_after(vec_t'(chosen_class[b])));
-        end
-      end
-
-      // Slot pointers of the spike VCs. The VC2 head needs none.
-      for (genvar v = 0; v < Vc2; v++) begin : g_vc
-        bank_vec_t held;
-        logic      now;
-        logic      then;
-        logic      retry;
-        logic      missed;
-        logic      served;
-
-        // The held slot is the lowest position of the pointer mask
-        assign held   = slot_mask_q[b][o][v] & ~(slot_mask_q[b][o][v] << 1);
-        assign now    = chosen_valid[b] && chosen_out[b][o] && chosen_class[b][v];
-        assign then   = live[b] && out_q[b][o] && class_q[b][v];
-        assign retry  = hold_q[b][o][v] && (chosen_pick[b] == held);
-        assign missed = then && !depart[b][o] && !hold_q[b][o][v] && !repeat_q[b];
-        assign served = then && depart[b][o] && hold_q[b][o][v] && (pick_q[b] == held);
-
-        assign vc_missed[v] = missed;
-        assign vc_retry[v]  = now && retry;
-
-        always_ff @(posedge clk) begin
-          if (!rst_n) begin
-            slot_mask_q[b][o][v] <= '0;
-            hold_q[b][o][v]      <= 1'b0;
-          end else if (missed) begin
-            slot_mask_q[b][o][v] <= bank_vec_t'(mask_at(vec_t'(pick_q[b])));
-            hold_q[b][o][v]      <= 1'b1;
-          end else if (served) begin
-            slot_mask_q[b][o][v] <= bank_vec_t'(mask_after(vec_t'(pick_q[b])));
-            hold_q[b][o][v]      <= 1'b0;
-          end else if (now && !retry) begin
-            slot_mask_q[b][o][v] <= bank_vec_t'(mask_after(vec_t'(chosen_pick[b])));
-            hold_q[b][o][v]      <= 1'b0;
-          end
-        end
-      end
-
-      for (genvar v = Vc2; v < NumVcs; v++) begin : g_vc2
-        assign slot_mask_q[b][o][v] = '0;
-        assign hold_q[b][o][v]      = 1'b0;
-        assign vc_missed[v]         = 1'b0;
-        assign vc_retry[v]          = 1'b0;
-      end
-    end
-  end
-
-  // Misses of the chosen output in a row, per bank. A repeated nomination of a
-  // slot that has just been granted is no miss.
-  for (genvar b = 0; b < NumBanks; b++) begin : g_miss
-    logic chosen_granted;
-
-    assign chosen_granted = (depart[b] & out_q[b]) != '0;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || !port_on) begin
-        miss_cnt_q[b]   <= '0;
-        urgent_out_q[b] <= '0;
-      end else if (live[b]) begin
-        if (chosen_granted) begin
-          miss_cnt_q[b] <= '0;
-        end else if (!repeat_q[b] && miss_cnt_q[b] != MissWidth'(UrgentAfter)) begin
-          miss_cnt_q[b] <= miss_cnt_q[b] + 1'b1;
-          if (miss_cnt_q[b] == '0) urgent_out_q[b] <= out_q[b];
-        end
-      end
-    end
   end
 
 endmodule

@@ -8,37 +8,42 @@ module fa_alloc_in_chk
     parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc,
     localparam int unsigned NumSlots = NumVcs * SlotsPerVc,
     localparam int unsigned SlotWidth = $clog2(NumSlots),
+    localparam int unsigned BankSlots = NumSlots / NumBanks,
+    localparam int unsigned NumPairs = NumPorts * NumVcs,
     // verilator lint_on VARHIDDEN
-    parameter int unsigned ProgressBound = 1024,
-    parameter int unsigned KeptBound = 1024
+    // Bounds M and N of the shipped build, which also hold for the reduced one
+    parameter int unsigned PairBound = NumPairs * (NumVcs + 1),
+    parameter int unsigned ProgressBound = 18240
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
+    input logic clk,
+    input logic rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // The checker reads only part of each interface
-          fa_slot_if.alloc                              slot,
-          fa_nom_if.stage                               nom,
+    fa_slot_if.alloc slot,
+    fa_nom_if.stage nom,
     // verilator lint_on UNUSEDSIGNAL
-    input logic            [NumSlots-1:0][NumPorts-1:0] pend,
+    input logic [NumSlots-1:0][NumPorts-1:0] pend,
     // verilator lint_off UNUSEDSIGNAL
     // The VC2 pool has no VC1 flags
-    input logic            [NumSlots-1:0][NumTorus-1:0] vc1,
+    input logic [NumSlots-1:0][NumTorus-1:0] vc1,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                         vc2_resp,
-    input logic                                         port_on,
-    input logic            [NumTorus-1:0][  NumVcs-1:0] cred_avail,
-    input logic            [NumTorus-1:0]               nonmark_hint,
-    input logic                                         ej_room,
-    input logic                                         mq_room,
-    input logic            [NumPorts-1:0]               granted,
+    input logic vc2_resp,
+    input logic port_on,
+    input logic [NumTorus-1:0][NumVcs-1:0] cred_avail,
+    input logic [NumTorus-1:0] nonmark_hint,
+    input logic ej_room,
+    input logic mq_room,
+    input logic [NumPorts-1:0] granted,
     // verilator lint_off UNUSEDSIGNAL
     // Only the straight output's mark concerns a torus input
-    input logic            [NumPorts-1:0]               grant_mark,
+    input logic [NumPorts-1:0] grant_mark,
     // verilator lint_on UNUSEDSIGNAL
-    input logic            [NumBanks-1:0]               valid_q,
-    input logic                                         lead_q,
-    input logic            [NumPorts-1:0]               blocked_q,
-    input logic            [NumBanks-1:0]               urgent
+    input logic [NumBanks-1:0] valid_q,
+    input logic [NumSlots-1:0][NumPorts-1:0] offer,
+    input logic [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] hold_q,
+    input logic [BankSlots-1:0] held_pick_q[NumBanks][NumPorts][NumVcs],
+    input logic [NumPairs-1:0] chosen_pair[NumBanks],
+    input logic [NumBanks-1:0] chosen_valid
 );
 
   localparam int unsigned Vc2Base = Vc2 * SlotsPerVc;
@@ -75,43 +80,43 @@ module fa_alloc_in_chk
 
   // Candidates of this cycle, and as they were at the nomination
   logic [NumSlots-1:0][NumPorts-1:0] cand;
-  logic [NumBanks-1:0][NumPorts-1:0] bank_has;
+  logic [NumBanks-1:0][NumPorts-1:0] bank_offer;
 
   always_comb begin
-    bank_has = '0;
+    bank_offer = '0;
     for (int s = 0; s < NumSlots; s++) begin
       for (int o = 0; o < NumPorts; o++) begin
         cand[s][o] = pend[s][o] && branch_room(s, o);
       end
-      bank_has[s%NumBanks] |= cand[s];
+      bank_offer[s%NumBanks] |= offer[s];
     end
   end
 
-  logic [NumSlots-1:0][ NumPorts-1:0] cand_q;
+  logic [NumSlots-1:0][ NumPorts-1:0] offer_q;
   logic [NumSlots-1:0][ NumTorus-1:0] vc1_q;
   logic                               vc2_resp_q;
-  logic [NumBanks-1:0][ NumPorts-1:0] bank_has_q;
+  logic [NumBanks-1:0][ NumPorts-1:0] bank_offer_q;
   logic [NumBanks-1:0]                rd_valid_q;
   logic [NumBanks-1:0][SlotWidth-1:0] rd_slot_q;
   logic                               port_on_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cand_q     <= '0;
-      vc1_q      <= '0;
-      vc2_resp_q <= 1'b0;
-      bank_has_q <= '0;
-      rd_valid_q <= '0;
-      rd_slot_q  <= '0;
-      port_on_q  <= 1'b0;
+      offer_q      <= '0;
+      vc1_q        <= '0;
+      vc2_resp_q   <= 1'b0;
+      bank_offer_q <= '0;
+      rd_valid_q   <= '0;
+      rd_slot_q    <= '0;
+      port_on_q    <= 1'b0;
     end else begin
-      cand_q     <= cand;
-      vc1_q      <= vc1;
-      vc2_resp_q <= vc2_resp;
-      bank_has_q <= bank_has;
-      rd_valid_q <= slot.rd_valid;
-      rd_slot_q  <= slot.rd_slot;
-      port_on_q  <= port_on;
+      offer_q      <= offer;
+      vc1_q        <= vc1;
+      vc2_resp_q   <= vc2_resp;
+      bank_offer_q <= bank_offer;
+      rd_valid_q   <= slot.rd_valid;
+      rd_slot_q    <= slot.rd_slot;
+      port_on_q    <= port_on;
     end
   end
 
@@ -143,16 +148,16 @@ module fa_alloc_in_chk
 
     a_nom_candidate :
     assert property (disable iff (!rst_n)
-        valid_q[b] |-> nom.branch[b] != '0 && (nom.branch[b] & ~cand_q[nom.slot[b]]) == '0);
+        valid_q[b] |-> nom.branch[b] != '0 && (nom.branch[b] & ~offer_q[nom.slot[b]]) == '0);
 
-    // Every branch with room goes with the slot, unless the other bank has it
+    // Every branch on offer goes with the slot, unless the other bank has it
     a_nom_whole_slot :
     assert property (disable iff (!rst_n)
-        valid_q[b] |-> (cand_q[nom.slot[b]] & ~nom.branch[b] & ~nom_out[Other]) == '0);
+        valid_q[b] |-> (offer_q[nom.slot[b]] & ~nom.branch[b] & ~nom_out[Other]) == '0);
 
     a_nom_when_candidate :
     assert property (disable iff (!rst_n)
-        port_on_q && (bank_has_q[b] & ~nom_out[Other]) != '0 |-> valid_q[b]);
+        port_on_q && (bank_offer_q[b] & ~nom_out[Other]) != '0 |-> valid_q[b]);
 
     a_nom_pool :
     assert property (disable iff (!rst_n) valid_q[b] |-> nom.pool[b] == pool_of(
@@ -200,7 +205,7 @@ module fa_alloc_in_chk
   assert property (disable iff (!rst_n) !port_on |-> slot.rd_valid == '0 && nom.valid == '0);
 
   a_disable_clears :
-  assert property (disable iff (!rst_n) !port_on |=> valid_q == '0 && blocked_q == '0);
+  assert property (disable iff (!rst_n) !port_on |=> valid_q == '0 && hold_q == '0);
 
   logic [NumPorts-1:0] asked;
 
@@ -233,68 +238,203 @@ module fa_alloc_in_chk
     assert property (disable iff (!rst_n) !slot.bubble);
   end
 
-  // Bank order. When the first bank is granted an output that the other bank
-  // wanted, the nomination after the next one has the other bank first, unless
-  // an urgent bank goes first then. The nomination in between was made before
-  // the outcome was known.
-  logic swap;
+  // Groups, offers and holds. A held slot is the only slot of its group that
+  // offers a branch there, and a hold starts only on a miss of the chosen
+  // pair's output while the branch is pending.
+  function automatic logic [NumVcs-1:0] group_of(input logic [SlotWidth-1:0] slot_num,
+                                                 input int unsigned out_port);
+    if (out_port == PortLocal) begin
+      return NumVcs'(1) << pool_of(slot_num);
+    end else if (slot_num >= SlotWidth'(Vc2Base)) begin
+      return NumVcs'(1) << Vc2;
+    end else begin
+      return NumVcs'(1) << (vc1[slot_num][out_port] ? Vc1 : Vc0);
+    end
+  endfunction
 
-  assign swap = nom.valid[lead_q] && ((slot.depart[lead_q] & blocked_q) != '0);
+  logic [NumSlots-1:0][NumPorts-1:0] offer_expected;
+  logic [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] has_cand;
 
-  a_blocked_first_bank :
-  assert property (disable iff (!rst_n)
-      (blocked_q & ~nom_out[lead_q]) == '0 && (blocked_q & nom_out[!lead_q]) == '0);
+  always_comb begin
+    has_cand = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int o = 0; o < NumPorts; o++) begin
+        logic              kept_off;
+        logic [NumVcs-1:0] group;
+        kept_off = 1'b0;
+        group    = group_of(SlotWidth'(s), o);
+        for (int v = 0; v < NumVcs; v++) begin
+          if (group[v] && hold_q[s%NumBanks][o][v] && !held_pick_q[s%NumBanks][o][v][s/NumBanks]) begin
+            kept_off = 1'b1;
+          end
+          if (group[v] && cand[s][o]) has_cand[s%NumBanks][o][v] = 1'b1;
+        end
+        offer_expected[s][o] = cand[s][o] && !kept_off;
+      end
+    end
+  end
 
-  a_order_swap :
-  assert property (disable iff (!rst_n)
-      swap ##1 (port_on && urgent == '0) |=> lead_q == !$past(lead_q, 2));
+  a_offer :
+  assert property (disable iff (!rst_n) offer == offer_expected);
 
-  // An urgent bank goes first
-  a_urgent_first :
-  assert property (disable iff (!rst_n)
-      port_on && urgent != '0 && urgent != '1 |=> lead_q == $past(urgent[1]));
+  logic [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] hold_past;
+  logic [BankSlots-1:0] held_pick_past[NumBanks][NumPorts][NumVcs];
+  logic [NumPairs-1:0] pair_past[NumBanks];
+  logic [NumSlots-1:0][NumPorts-1:0] pend_past;
 
-  // A bank is kept off an output that it has a candidate for, while the other
-  // bank is granted there, for at most KeptBound such grants in a row
-  int unsigned kept_q    [NumBanks][NumPorts];
-  logic        kept_over;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_past <= '0;
+      pend_past <= '0;
+      for (int b = 0; b < NumBanks; b++) begin
+        pair_past[b] <= '0;
+        for (int o = 0; o < NumPorts; o++) begin
+          for (int v = 0; v < NumVcs; v++) held_pick_past[b][o][v] <= '0;
+        end
+      end
+    end else begin
+      hold_past <= hold_q;
+      pend_past <= pend;
+      for (int b = 0; b < NumBanks; b++) begin
+        pair_past[b] <= chosen_pair[b];
+        for (int o = 0; o < NumPorts; o++) begin
+          for (int v = 0; v < NumVcs; v++) held_pick_past[b][o][v] <= held_pick_q[b][o][v];
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_hold
+    for (genvar o = 0; o < NumPorts; o++) begin : g_out
+      for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+        localparam int unsigned P = o * NumVcs + v;
+
+        logic held_pend_past;
+        logic held_left;
+        logic missed;
+
+        always_comb begin
+          held_pend_past = 1'b0;
+          for (int k = 0; k < BankSlots; k++) begin
+            held_pend_past |= held_pick_past[b][o][v][k] && pend_past[2*k+b][o];
+          end
+        end
+
+        // The held slot departs at this output in this cycle
+        assign held_left = nom.valid[b] && slot.depart[b][o] &&
+            held_pick_q[b][o][v][nom.slot[b][SlotWidth-1:1]];
+        assign missed = nom.valid[b] && pair_past[b][P] && !slot.depart[b][o] &&
+            pend[nom.slot[b]][o];
+
+        a_held_one_hot :
+        assert property (disable iff (!rst_n) hold_q[b][o][v] |-> $onehot(held_pick_q[b][o][v]));
+
+        // A hold lasts while its branch is pending and has not left
+        a_hold_kept :
+        assert property (disable iff (!rst_n)
+            port_on && hold_q[b][o][v] && !held_left |=>
+            !held_pend_past || (hold_q[b][o][v] && held_pick_q[b][o][v] == held_pick_past[b][o][v]));
+
+        a_hold_start :
+        assert property (disable iff (!rst_n)
+            port_on && !hold_q[b][o][v] |=> hold_q[b][o][v] == $past(
+            missed
+        ));
+
+        a_hold_slot :
+        assert property (disable iff (!rst_n)
+            port_on && !hold_q[b][o][v] && missed |=>
+            held_pick_q[b][o][v] == bank_vec_of(
+            $past(nom.slot[b][SlotWidth-1:1])
+        ));
+      end
+    end
+
+    // A nomination is held at an output when its slot is held for the group
+    // of its branch there
+    for (genvar o = 0; o < NumPorts; o++) begin : g_held
+      logic held_expected;
+
+      always_comb begin
+        held_expected = 1'b0;
+        for (int v = 0; v < NumVcs; v++) begin
+          if (group_of(nom.slot[b], o) [v] && hold_past[b][o][v]) held_expected = nom.branch[b][o];
+        end
+      end
+
+      a_held_field :
+      assert property (disable iff (!rst_n) nom.valid[b] |-> nom.held[b][o] == held_expected);
+    end
+
+    a_pair_one_hot :
+    assert property (disable iff (!rst_n) $onehot0(chosen_pair[b]));
+
+    a_pair_offered :
+    assert property (disable iff (!rst_n) chosen_valid[b] |-> slot.rd_valid[b] && pair_offers(
+        b, slot.rd_slot[b], chosen_pair[b]
+    ));
+  end
+
+  function automatic logic [BankSlots-1:0] bank_vec_of(input logic [SlotWidth-2:0] position);
+    return BankSlots'(1) << position;
+  endfunction
+
+  // The nominated slot offers a branch in the chosen pair
+  function automatic logic pair_offers(input int unsigned bank,
+                                       input logic [SlotWidth-1:0] slot_num,
+                                       input logic [NumPairs-1:0] pair);
+    logic result;
+    result = 1'b0;
+    for (int o = 0; o < NumPorts; o++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (pair[o*NumVcs+v] && offer[slot_num][o] && group_of(slot_num, o) [v]) result = 1'b1;
+      end
+    end
+    return result && int'(slot_num[0]) == bank;
+  endfunction
+
+  // Cycles in which a bank has a candidate in a pair since the pair's last
+  // nomination. Room coming and going does not reset them.
+  int unsigned pair_wait_q[NumBanks][NumPairs];
+  logic        pair_over;
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < NumBanks; b++) begin
-      for (int o = 0; o < NumPorts; o++) begin
-        if (!rst_n || !port_on || !bank_has_q[b][o] || nom_out[b][o]) begin
-          kept_q[b][o] <= 0;
-        end else if (slot.depart[NumBanks-1-b][o]) begin
-          kept_q[b][o] <= kept_q[b][o] + 1;
+      for (int p = 0; p < NumPairs; p++) begin
+        if (!rst_n || (chosen_valid[b] && chosen_pair[b][p])) begin
+          pair_wait_q[b][p] <= 0;
+        end else if (port_on && has_cand[b][p/NumVcs][p%NumVcs]) begin
+          pair_wait_q[b][p] <= pair_wait_q[b][p] + 1;
         end
       end
     end
   end
 
   always_comb begin
-    kept_over = 1'b0;
+    pair_over = 1'b0;
     for (int b = 0; b < NumBanks; b++) begin
-      for (int o = 0; o < NumPorts; o++) begin
-        if (kept_q[b][o] >= KeptBound) kept_over = 1'b1;
+      for (int p = 0; p < NumPairs; p++) begin
+        if (pair_wait_q[b][p] >= PairBound) pair_over = 1'b1;
       end
     end
   end
 
-  a_kept_bound :
-  assert property (disable iff (!rst_n) !kept_over);
+  a_pair_bound :
+  assert property (disable iff (!rst_n) !pair_over);
 
-  // A pending branch that keeps its room leaves within ProgressBound cycles
+  // Cycles with room of every pending branch, reset only when the branch
+  // departs or is gone (freed or removed) or the input is disabled
   int unsigned wait_q  [NumSlots][NumPorts];
   logic        overdue;
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NumSlots; s++) begin
       for (int o = 0; o < NumPorts; o++) begin
-        if (!rst_n || !port_on || !cand[s][o] ||
+        if (!rst_n || !port_on || !pend[s][o] ||
             (slot.sel_valid[s%NumBanks] && slot.sel_slot[s%NumBanks] == SlotWidth'(s) &&
              slot.depart[s%NumBanks][o])) begin
           wait_q[s][o] <= 0;
-        end else begin
+        end else if (cand[s][o]) begin
           wait_q[s][o] <= wait_q[s][o] + 1;
         end
       end

@@ -1,5 +1,5 @@
-// Cover points of the allocator's input stage: both banks, fresh slots, misses
-// and partly granted multicast nominations
+// Cover points of the allocator's input stage: both banks, fresh slots, holds,
+// clashes of the banks and partly granted multicast nominations
 
 module fa_alloc_in_cov
   import fa_pkg::*;
@@ -7,18 +7,23 @@ module fa_alloc_in_cov
     // verilator lint_off VARHIDDEN
     parameter  int unsigned SlotsPerVc = fa_pkg::SlotsPerVc,
     localparam int unsigned NumSlots   = NumVcs * SlotsPerVc,
-    localparam int unsigned SlotWidth  = $clog2(NumSlots)
+    localparam int unsigned SlotWidth  = $clog2(NumSlots),
+    localparam int unsigned NumPairs   = NumPorts * NumVcs
     // verilator lint_on VARHIDDEN
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic [NumSlots-1:0][ NumPorts-1:0] pend,
-    input logic [NumBanks-1:0]                rd_valid,
-    input logic [NumBanks-1:0][SlotWidth-1:0] rd_slot,
-    input logic [NumBanks-1:0]                nom_valid,
-    input logic [NumBanks-1:0][ NumPorts-1:0] branch,
-    input logic [NumBanks-1:0][ NumPorts-1:0] depart,
-    input logic [NumBanks-1:0][ NumPorts-1:0] out_mask
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic [NumSlots-1:0][ NumPorts-1:0]             pend,
+    input logic [NumBanks-1:0]                            rd_valid,
+    input logic [NumBanks-1:0][SlotWidth-1:0]             rd_slot,
+    input logic [NumBanks-1:0]                            nom_valid,
+    input logic [NumBanks-1:0][ NumPorts-1:0]             branch,
+    input logic [NumBanks-1:0][ NumPorts-1:0]             depart,
+    input logic [NumBanks-1:0][ NumPorts-1:0]             held,
+    input logic [NumBanks-1:0][ NumPorts-1:0][NumVcs-1:0] hold,
+    input logic [NumBanks-1:0]                            chosen_valid,
+    input logic [NumPairs-1:0]                            chosen_pair [NumBanks],
+    input logic                                           clash
 );
 
   localparam int unsigned Vc2Base = Vc2 * SlotsPerVc;
@@ -43,37 +48,48 @@ module fa_alloc_in_cov
     assign fresh[s] = (s < Vc2Base) && (pend[s] != '0) && (pend_q[s] == '0);
   end
 
-  // Pointer position of a mask, where an empty mask means output 0
-  function automatic logic [NumPorts-1:0] position(input logic [NumPorts-1:0] mask);
-    logic [NumPorts-1:0] lower;
-    lower = mask << 1;
-    for (int shift = 1; shift < NumPorts; shift = shift * 2) begin
-      lower = lower | (lower << shift);
-    end
-    return (mask == '0) ? NumPorts'(1) : (mask & ~lower);
-  endfunction
-
-  // A miss, and the output pointer parked on another output at the edge
-  logic [NumBanks-1:0] miss;
-  logic [NumBanks-1:0] miss_q;
-  logic [NumBanks-1:0] parked;
-  logic [NumBanks-1:0] partial;
-  logic [NumBanks-1:0][NumPorts-1:0] out_mask_q;
+  // Holds started, held slots granted, and pairs nominated after every other
+  // pair of the bank
+  logic        [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] hold_q;
+  logic        [NumBanks-1:0]                           hold_start;
+  logic        [NumBanks-1:0]                           held_granted;
+  logic        [NumBanks-1:0]                           pair_late;
+  logic        [NumBanks-1:0]                           partial;
+  int unsigned                                          pair_age_q   [NumBanks][NumPairs];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      miss_q     <= '0;
-      out_mask_q <= '0;
+      hold_q <= '0;
     end else begin
-      miss_q     <= miss;
-      out_mask_q <= out_mask;
+      hold_q <= hold;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int p = 0; p < NumPairs; p++) begin
+        if (!rst_n || (chosen_valid[b] && chosen_pair[b][p])) begin
+          pair_age_q[b][p] <= 0;
+        end else if (chosen_valid[b]) begin
+          pair_age_q[b][p] <= pair_age_q[b][p] + 1;
+        end
+      end
     end
   end
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    always_comb begin
+      pair_late[b] = 1'b0;
+      for (int p = 0; p < NumPairs; p++) begin
+        if (chosen_valid[b] && chosen_pair[b][p] && pair_age_q[b][p] >= NumPairs - 1) begin
+          pair_late[b] = 1'b1;
+        end
+      end
+    end
+
     assign read_fresh[b] = rd_valid[b] && fresh[rd_slot[b]];
-    assign miss[b] = nom_valid[b] && (depart[b] == '0);
-    assign parked[b] = miss_q[b] && (position(out_mask[b]) != position(out_mask_q[b]));
+    assign hold_start[b] = (hold[b] & ~hold_q[b]) != '0;
+    assign held_granted[b] = nom_valid[b] && ((held[b] & depart[b]) != '0);
     assign partial[b] = nom_valid[b] && !$onehot(
         branch[b]
     ) && (depart[b] != '0) && (depart[b] != branch[b]);
@@ -85,7 +101,10 @@ module fa_alloc_in_cov
 
   `FA_COVER(c_both_banks, nom_valid == '1)
   `FA_COVER(c_nominate_routed, read_fresh != '0)
-  `FA_COVER(c_miss_park, parked != '0)
+  `FA_COVER(c_hold_start, hold_start != '0)
+  `FA_COVER(c_held_granted, held_granted != '0)
+  `FA_COVER(c_pair_late, pair_late != '0)
+  `FA_COVER(c_bank_clash, clash && chosen_valid == '1)
   `FA_COVER(c_multicast_partial, partial != '0)
 
   `undef FA_COVER
@@ -95,13 +114,17 @@ endmodule
 bind fa_alloc_in fa_alloc_in_cov #(
     .SlotsPerVc(SlotsPerVc)
 ) u_alloc_in_cov (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .pend     (pend),
-    .rd_valid (slot.rd_valid),
-    .rd_slot  (slot.rd_slot),
-    .nom_valid(nom.valid),
-    .branch   (nom.branch),
-    .depart   (depart),
-    .out_mask (out_mask_q)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .pend        (pend),
+    .rd_valid    (slot.rd_valid),
+    .rd_slot     (slot.rd_slot),
+    .nom_valid   (nom.valid),
+    .branch      (nom.branch),
+    .depart      (depart),
+    .held        (nom.held),
+    .hold        (hold_q),
+    .chosen_valid(chosen_valid),
+    .chosen_pair (chosen_pair),
+    .clash       (clash)
 );

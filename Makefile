@@ -127,7 +127,7 @@ coverage: test
 
 # Proofs on the reduced three-port router, one line per property, and the
 # reachability covers of its harness. The progress proof is a known open item.
-FORMAL_TASKS := loss credit flush progress cover
+FORMAL_TASKS := loss credit flush progress progress-in cover
 formal:
 	@FA_FORMAL_KNOWN="progress" formal/run.sh $(BUILD)/formal $(RESULTS) $(FORMAL_TASKS)
 

@@ -3,8 +3,7 @@ loss router
 credit router
 flush router
 progress stages
-lasso stages
-search stages
+progress-in
 cover router
 
 [options]
@@ -12,14 +11,11 @@ loss: mode prove
 credit: mode prove
 flush: mode prove
 progress: mode prove
+progress-in: mode prove
+progress-in: depth 4
+progress-in: timeout 120
 cover: mode cover
 cover: depth 16
-lasso: mode bmc
-lasso: depth 9
-lasso: timeout 480
-search: mode bmc
-search: depth 20
-search: timeout 480
 router: timeout 480
 progress: timeout 120
 loss: depth 3
@@ -29,8 +25,7 @@ flush: depth 6
 [engines]
 router: smtbmc yices
 progress: abc pdr
-lasso: smtbmc yices
-search: abc bmc3
+progress-in: smtbmc yices
 
 [script]
 loss: read_slang -D FA_PROP_LOSS -I . -f rtl/fa_router.f fa_formal_top.sv --top fa_formal_top
@@ -38,8 +33,8 @@ credit: read_slang -D FA_PROP_CREDIT -I . -f rtl/fa_router.f fa_formal_top.sv --
 flush: read_slang -D FA_PROP_FLUSH -I . -f rtl/fa_router.f fa_formal_top.sv --top fa_formal_top
 cover: read_slang -D FA_COVER -I . -f rtl/fa_router.f fa_formal_top.sv --top fa_formal_top
 progress: read_slang -f rtl/fa_router.f fa_formal_alloc.sv --top fa_formal_alloc
-search: read_slang -f rtl/fa_router.f fa_formal_alloc.sv --top fa_formal_alloc
-lasso: read_slang -D FA_PROGRESS_LASSO -f rtl/fa_router.f fa_formal_alloc.sv --top fa_formal_alloc
+progress-in: read_slang -f rtl/fa_router.f fa_formal_alloc_in.sv --top fa_formal_alloc_in
+progress-in: prep -top fa_formal_alloc_in
 stages: prep -top fa_formal_alloc
 router: prep -top fa_formal_top
 router: memory_map
@@ -54,3 +49,4 @@ rtl ../rtl
 fa_formal_top.sv
 fa_formal_props.svh
 fa_formal_alloc.sv
+fa_formal_alloc_in.sv

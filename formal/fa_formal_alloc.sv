@@ -219,6 +219,7 @@ module fa_formal_alloc
   ) u_alloc_local (
       .clk  (clk),
       .rst_n(rst_n),
+      .cfg  (cfg),
       .nom  (nom),
       .grant(grant[PortLocal]),
       .ej   (ej),
@@ -447,10 +448,10 @@ module fa_formal_alloc
   // inputs between the two points can then be repeated for ever. No token or
   // marker may appear in between, because a channel sends one per step and a
   // repeat with tokens would block an output more often than a router can. At
-  // this size an input stage holds 231 bits and the rest of the state 430, well
-  // inside the widths below.
+  // this size an input stage holds 231 bits and the rest of the state about
+  // 1,400, well inside the widths below.
   localparam int unsigned StageBits = 512;
-  localparam int unsigned RestBits = 1024;
+  localparam int unsigned RestBits = 2048;
   localparam int unsigned StateBits = NumIn * StageBits + RestBits;
 
   logic [    NumIn-1:0][StageBits-1:0] stage_state;
@@ -511,27 +512,42 @@ module fa_formal_alloc
   assign state_now = {
     stage_state,
     RestBits'({
-      g_output[0].g_stage.u_alloc_out.vc_mask,
-      g_output[0].g_stage.u_alloc_out.input_mask[0],
-      g_output[0].g_stage.u_alloc_out.input_mask[1],
-      g_output[0].g_stage.u_alloc_out.input_mask[2],
-      g_output[0].g_stage.u_alloc_out.last_valid,
-      g_output[0].g_stage.u_alloc_out.last_input,
-      g_output[0].g_stage.u_alloc_out.last_slot,
-      g_output[1].g_stage.u_alloc_out.vc_mask,
-      g_output[1].g_stage.u_alloc_out.input_mask[0],
-      g_output[1].g_stage.u_alloc_out.input_mask[1],
-      g_output[1].g_stage.u_alloc_out.input_mask[2],
-      g_output[1].g_stage.u_alloc_out.last_valid,
-      g_output[1].g_stage.u_alloc_out.last_input,
-      g_output[1].g_stage.u_alloc_out.last_slot,
-      u_alloc_local.vc_mask,
-      u_alloc_local.input_mask[0],
-      u_alloc_local.input_mask[1],
-      u_alloc_local.input_mask[2],
-      u_alloc_local.last_valid,
-      u_alloc_local.last_input,
-      u_alloc_local.last_slot,
+      g_output[0].g_stage.u_alloc_out.u_grant.u_group_arb.order_q,
+      g_output[0].g_stage.u_alloc_out.u_grant.g_req_arb[0].u_req_arb.order_q,
+      g_output[0].g_stage.u_alloc_out.u_grant.g_req_arb[1].u_req_arb.order_q,
+      g_output[0].g_stage.u_alloc_out.u_grant.g_req_arb[2].u_req_arb.order_q,
+      g_output[0].g_stage.u_alloc_out.u_grant.owed_q[0],
+      g_output[0].g_stage.u_alloc_out.u_grant.armed_q[0],
+      g_output[0].g_stage.u_alloc_out.u_grant.owed_q[1],
+      g_output[0].g_stage.u_alloc_out.u_grant.armed_q[1],
+      g_output[0].g_stage.u_alloc_out.u_grant.owed_q[2],
+      g_output[0].g_stage.u_alloc_out.u_grant.armed_q[2],
+      g_output[0].g_stage.u_alloc_out.u_grant.last_valid_q,
+      g_output[0].g_stage.u_alloc_out.u_grant.last_req_q,
+      g_output[0].g_stage.u_alloc_out.u_grant.last_slot_q,
+      g_output[1].g_stage.u_alloc_out.u_grant.u_group_arb.order_q,
+      g_output[1].g_stage.u_alloc_out.u_grant.g_req_arb[0].u_req_arb.order_q,
+      g_output[1].g_stage.u_alloc_out.u_grant.g_req_arb[1].u_req_arb.order_q,
+      g_output[1].g_stage.u_alloc_out.u_grant.g_req_arb[2].u_req_arb.order_q,
+      g_output[1].g_stage.u_alloc_out.u_grant.owed_q[0],
+      g_output[1].g_stage.u_alloc_out.u_grant.armed_q[0],
+      g_output[1].g_stage.u_alloc_out.u_grant.owed_q[1],
+      g_output[1].g_stage.u_alloc_out.u_grant.armed_q[1],
+      g_output[1].g_stage.u_alloc_out.u_grant.owed_q[2],
+      g_output[1].g_stage.u_alloc_out.u_grant.armed_q[2],
+      g_output[1].g_stage.u_alloc_out.u_grant.last_valid_q,
+      g_output[1].g_stage.u_alloc_out.u_grant.last_req_q,
+      g_output[1].g_stage.u_alloc_out.u_grant.last_slot_q,
+      u_alloc_local.u_grant.u_group_arb.order_q,
+      u_alloc_local.u_grant.g_req_arb[0].u_req_arb.order_q,
+      u_alloc_local.u_grant.g_req_arb[1].u_req_arb.order_q,
+      u_alloc_local.u_grant.owed_q[0],
+      u_alloc_local.u_grant.armed_q[0],
+      u_alloc_local.u_grant.owed_q[1],
+      u_alloc_local.u_grant.armed_q[1],
+      u_alloc_local.u_grant.last_valid_q,
+      u_alloc_local.u_grant.last_req_q,
+      u_alloc_local.u_grant.last_slot_q,
       pend_q,
       departed_q,
       vc2_shown_q,

@@ -8,35 +8,24 @@ module fa_alloc_local_chk
     localparam int unsigned SlotWidth  = $clog2(NumVcs * SlotsPerVc)
     // verilator lint_on VARHIDDEN
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                tok_valid,
-    input logic                                ej_room,
-    input logic                                mq_room,
-    input logic [ NumBanks-1:0]                named     [NumPorts],
-    input logic [ NumBanks-1:0][  VcWidth-1:0] nom_pool  [NumPorts],
-    input logic [ NumBanks-1:0]                nom_resp  [NumPorts],
-    input logic [ NumBanks-1:0][SlotWidth-1:0] nom_slot  [NumPorts],
-    input logic [ NumBanks-1:0][FlitWidth-1:0] nom_flit  [NumPorts],
-    input logic [ NumPorts-1:0]                granted,
-    input logic                                grant_mark,
-    input logic                                ej_push,
-    input logic [FlitWidth-1:0]                ej_flit,
-    input logic                                mq_push,
-    input logic [FlitWidth-1:0]                mq_flit,
-    input logic [   NumVcs-1:0]                vc_mask,
-    input logic [ NumPorts-1:0]                input_mask[  NumVcs],
-    input logic [   NumVcs-1:0]                vc_hot
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        tok_valid,
+    input logic                                        ej_room,
+    input logic                                        mq_room,
+    input logic [     NumTorus-1:0]                    port_en,
+    input logic [              1:0][NumRequesters-1:0] named,
+    input logic [NumRequesters-1:0][      VcWidth-1:0] nom_pool,
+    input logic [NumRequesters-1:0]                    nom_resp,
+    input logic [NumRequesters-1:0][    SlotWidth-1:0] nom_slot,
+    input logic [NumRequesters-1:0][    FlitWidth-1:0] nom_flit,
+    input logic [     NumPorts-1:0]                    granted,
+    input logic                                        grant_mark,
+    input logic                                        ej_push,
+    input logic [    FlitWidth-1:0]                    ej_flit,
+    input logic                                        mq_push,
+    input logic [    FlitWidth-1:0]                    mq_flit
 );
-
-  // As at a torus output, every input with a request held without a break is
-  // granted within this many cycles
-  localparam int unsigned ProgressBound = NumVcs * NumPorts;
-
-  // Positions above a pointer
-  function automatic logic [NumPorts-1:0] above(input int unsigned position);
-    return ~((NumPorts'(2) << position) - 1'b1);
-  endfunction
 
   // Our own view of the last grant
   logic                 prev_valid;
@@ -44,6 +33,7 @@ module fa_alloc_local_chk
   logic [SlotWidth-1:0] prev_slot;
 
   // Each input's nomination of the local output and whether it may be granted now
+  logic [ NumBanks-1:0] named_bank  [NumPorts];
   logic [ NumPorts-1:0] nominee;
   logic [  VcWidth-1:0] pool_of     [NumPorts];
   logic                 resp_of     [NumPorts];
@@ -65,12 +55,13 @@ module fa_alloc_local_chk
       slot_of[i] = '0;
       flit_of[i] = '0;
       for (int b = 0; b < NumBanks; b++) begin
-        if (named[i][b]) begin
+        named_bank[i][b] = named[0][i*NumBanks+b] || named[1][i*NumBanks+b];
+        if (named_bank[i][b]) begin
           nominee[i] = 1'b1;
-          pool_of[i] = nom_pool[i][b];
-          resp_of[i] = nom_resp[i][b];
-          slot_of[i] = nom_slot[i][b];
-          flit_of[i] = nom_flit[i][b];
+          pool_of[i] = nom_pool[i*NumBanks+b];
+          resp_of[i] = nom_resp[i*NumBanks+b];
+          slot_of[i] = nom_slot[i*NumBanks+b];
+          flit_of[i] = nom_flit[i*NumBanks+b];
         end
       end
 
@@ -80,7 +71,7 @@ module fa_alloc_local_chk
         default: room = 1'b0;
       endcase
 
-      eligible[i] = nominee[i] && !tok_valid && room &&
+      eligible[i] = nominee[i] && (i == PortLocal || port_en[i%NumTorus]) && !tok_valid && room &&
           !(prev_valid && prev_input == PortWidth'(i) && prev_slot == slot_of[i]);
 
       if (granted[i]) grant_input = PortWidth'(i);
@@ -106,13 +97,20 @@ module fa_alloc_local_chk
   // agree with the flit read from the bank.
   for (genvar i = 0; i < NumPorts; i++) begin : g_input
     a_banks_disjoint :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(named[i]));
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(named_bank[i]));
 
     a_resp_flag :
     assert property (@(posedge clk) disable iff (!rst_n)
         nominee[i] && pool_of[i] == VcWidth'(Vc2) |-> resp_of[i] == is_response(
         flit_of[i]
     ));
+  end
+
+  // Groups: spikes of both pools, and management flits
+  for (genvar r = 0; r < NumRequesters; r++) begin : g_requester
+    a_group :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !named[0][r] && !named[1][r] || named[1][r] == (nom_pool[r] == VcWidth'(Vc2)));
   end
 
   // Grant
@@ -157,58 +155,6 @@ module fa_alloc_local_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       mq_push && !resp_of[grant_input] |-> mq_room);
 
-  // Pointers move past the grant, and only on a grant
-  logic [NumVcs-1:0][NumPorts-1:0] input_pointer;
-
-  for (genvar v = 0; v < NumVcs; v++) begin : g_pointer
-    assign input_pointer[v] = input_mask[v];
-  end
-
-  a_vc_pointer_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !send_valid |=> $stable(vc_mask));
-
-  a_vc_pointer_move :
-  assert property (@(posedge clk) disable iff (!rst_n) send_valid |=> vc_mask == NumVcs'(above(
-      int'($past(send_pool))
-  )));
-
-  for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-    a_input_pointer_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(send_valid && send_pool == VcWidth'(v)) |=> $stable(
-        input_pointer[v]
-    ));
-
-    a_input_pointer_move :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        send_valid && send_pool == VcWidth'(v) |=> input_pointer[v] == above(
-        int'($past(grant_input))
-    ));
-  end
-
-  // Progress of a request held without a break. Cycles in which urgent
-  // nominations take the output do not count.
-  int unsigned wait_q[NumPorts][NumVcs];
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < NumPorts; i++) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        if (!rst_n || !eligible[i] || pool_of[i] != VcWidth'(v) || granted[i]) begin
-          wait_q[i][v] <= 0;
-        end else if (vc_hot == '0) begin
-          wait_q[i][v] <= wait_q[i][v] + 1;
-        end
-      end
-    end
-  end
-
-  for (genvar i = 0; i < NumPorts; i++) begin : g_progress
-    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-      a_progress :
-      assert property (@(posedge clk) disable iff (!rst_n) wait_q[i][v] < ProgressBound);
-    end
-  end
-
 endmodule
 
 bind fa_alloc_local fa_alloc_local_chk #(
@@ -217,20 +163,18 @@ bind fa_alloc_local fa_alloc_local_chk #(
     .clk       (clk),
     .rst_n     (rst_n),
     .tok_valid (tok.valid[PortLocal]),
-    .ej_room   (ej_room),
-    .mq_room   (mq_room),
+    .ej_room   (ej.room),
+    .mq_room   (mq.room),
+    .port_en   (cfg.port_en),
     .named     (named),
-    .nom_pool  (nom_pool),
-    .nom_resp  (nom_resp),
-    .nom_slot  (nom_slot),
-    .nom_flit  (nom_flit),
+    .nom_pool  (pool),
+    .nom_resp  (resp),
+    .nom_slot  (slot),
+    .nom_flit  (flit),
     .granted   (grant.grant),
     .grant_mark(grant.mark),
     .ej_push   (ej.push_valid),
     .ej_flit   (ej.push_flit),
     .mq_push   (mq.push_valid),
-    .mq_flit   (mq.push_flit),
-    .vc_mask   (vc_mask),
-    .input_mask(input_mask),
-    .vc_hot    (vc_hot)
+    .mq_flit   (mq.push_flit)
 );

@@ -9,40 +9,26 @@ module fa_alloc_out_chk
     localparam int unsigned SlotWidth = $clog2(NumVcs * SlotsPerVc)
     // verilator lint_on VARHIDDEN
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic [ NumTorus-1:0]                port_en,
-    input logic                                tok_valid,
-    input logic [   NumVcs-1:0]                cred_avail,
-    input logic                                cred_nonmark,
-    input logic                                mark_last,
-    input logic [ NumBanks-1:0]                named       [NumPorts],
-    input logic [ NumBanks-1:0][  VcWidth-1:0] nom_vc      [NumPorts],
-    input logic [ NumBanks-1:0][SlotWidth-1:0] nom_slot    [NumPorts],
-    input logic [ NumBanks-1:0][FlitWidth-1:0] nom_flit    [NumPorts],
-    input logic [ NumPorts-1:0]                vc2_wait,
-    input logic [ NumPorts-1:0]                granted,
-    input logic                                grant_mark,
-    input logic                                send_valid,
-    input logic [  VcWidth-1:0]                send_vc,
-    input logic [FlitWidth-1:0]                send_flit,
-    input logic                                enter_wait,
-    input logic [   NumVcs-1:0]                vc_mask,
-    input logic [ NumPorts-1:0]                input_mask  [  NumVcs],
-    input logic [   NumVcs-1:0]                vc_hot
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic [     NumTorus-1:0]                    port_en,
+    input logic                                        tok_valid,
+    input logic [       NumVcs-1:0]                    cred_avail,
+    input logic                                        cred_nonmark,
+    input logic                                        mark_last,
+    input logic [       NumVcs-1:0][NumRequesters-1:0] named,
+    input logic [NumRequesters-1:0][    SlotWidth-1:0] nom_slot,
+    input logic [NumRequesters-1:0][    FlitWidth-1:0] nom_flit,
+    input logic [     NumPorts-1:0]                    vc2_wait,
+    input logic [     NumPorts-1:0]                    granted,
+    input logic                                        grant_mark,
+    input logic                                        send_valid,
+    input logic [      VcWidth-1:0]                    send_vc,
+    input logic [    FlitWidth-1:0]                    send_flit,
+    input logic                                        enter_wait
 );
 
   localparam int unsigned Straight = int'(opposite_port(PortWidth'(PortId)));
-
-  // Every VC with a request is served within NumVcs grants, and every input of
-  // a VC within NumPorts grants of that VC, so a request held without a break
-  // is granted within this many cycles.
-  localparam int unsigned ProgressBound = NumVcs * NumPorts;
-
-  // Positions above a pointer
-  function automatic logic [NumPorts-1:0] above(input int unsigned position);
-    return ~((NumPorts'(2) << position) - 1'b1);
-  endfunction
 
   // Our own view of the last grant
   logic                 prev_valid;
@@ -50,6 +36,7 @@ module fa_alloc_out_chk
   logic [SlotWidth-1:0] prev_slot;
 
   // Each input's nomination of this output and whether it may be granted now
+  logic [ NumBanks-1:0] named_bank    [NumPorts];
   logic [ NumPorts-1:0] nominee;
   logic [  VcWidth-1:0] vc_of         [NumPorts];
   logic [SlotWidth-1:0] slot_of       [NumPorts];
@@ -70,11 +57,15 @@ module fa_alloc_out_chk
       slot_of[i] = '0;
       flit_of[i] = '0;
       for (int b = 0; b < NumBanks; b++) begin
-        if (named[i][b]) begin
-          nominee[i] = 1'b1;
-          vc_of[i]   = nom_vc[i][b];
-          slot_of[i] = nom_slot[i][b];
-          flit_of[i] = nom_flit[i][b];
+        named_bank[i][b] = 1'b0;
+        for (int v = 0; v < NumVcs; v++) begin
+          if (named[v][i*NumBanks+b]) begin
+            named_bank[i][b] = 1'b1;
+            nominee[i] = 1'b1;
+            vc_of[i] = VcWidth'(v);
+            slot_of[i] = nom_slot[i*NumBanks+b];
+            flit_of[i] = nom_flit[i*NumBanks+b];
+          end
         end
       end
 
@@ -113,11 +104,18 @@ module fa_alloc_out_chk
   // Input contract
   for (genvar i = 0; i < NumPorts; i++) begin : g_input
     a_banks_disjoint :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(named[i]));
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(named_bank[i]));
+  end
+
+  for (genvar r = 0; r < NumRequesters; r++) begin : g_requester
+    a_one_vc :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {named[Vc2][r], named[Vc1][r], named[Vc0][r]}
+    ));
   end
 
   a_no_uturn :
-  assert property (@(posedge clk) disable iff (!rst_n) named[PortId] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) named_bank[PortId] == '0);
 
   // Grant
   a_one_grant :
@@ -166,58 +164,6 @@ module fa_alloc_out_chk
   a_enter_wait :
   assert property (@(posedge clk) disable iff (!rst_n) enter_wait == wait_expected);
 
-  // Pointers move past the grant, and only on a grant
-  logic [NumVcs-1:0][NumPorts-1:0] input_pointer;
-
-  for (genvar v = 0; v < NumVcs; v++) begin : g_pointer
-    assign input_pointer[v] = input_mask[v];
-  end
-
-  a_vc_pointer_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !send_valid |=> $stable(vc_mask));
-
-  a_vc_pointer_move :
-  assert property (@(posedge clk) disable iff (!rst_n) send_valid |=> vc_mask == NumVcs'(above(
-      int'($past(send_vc))
-  )));
-
-  for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-    a_input_pointer_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(send_valid && send_vc == VcWidth'(v)) |=> $stable(
-        input_pointer[v]
-    ));
-
-    a_input_pointer_move :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        send_valid && send_vc == VcWidth'(v) |=> input_pointer[v] == above(
-        int'($past(grant_input))
-    ));
-  end
-
-  // Progress of a request held without a break. Cycles in which urgent
-  // nominations take the output do not count.
-  int unsigned wait_q[NumPorts][NumVcs];
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < NumPorts; i++) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        if (!rst_n || !eligible[i] || vc_of[i] != VcWidth'(v) || granted[i]) begin
-          wait_q[i][v] <= 0;
-        end else if (vc_hot == '0) begin
-          wait_q[i][v] <= wait_q[i][v] + 1;
-        end
-      end
-    end
-  end
-
-  for (genvar i = 0; i < NumPorts; i++) begin : g_progress
-    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-      a_progress :
-      assert property (@(posedge clk) disable iff (!rst_n) wait_q[i][v] < ProgressBound);
-    end
-  end
-
 endmodule
 
 bind fa_alloc_out fa_alloc_out_chk #(
@@ -228,21 +174,17 @@ bind fa_alloc_out fa_alloc_out_chk #(
     .rst_n       (rst_n),
     .port_en     (cfg.port_en),
     .tok_valid   (tok.valid[PortId]),
-    .cred_avail  (cred_avail),
-    .cred_nonmark(cred_nonmark),
-    .mark_last   (mark_last),
+    .cred_avail  (out.cred_avail),
+    .cred_nonmark(out.cred_nonmark),
+    .mark_last   (out.mark_last),
     .named       (named),
-    .nom_vc      (nom_vc),
-    .nom_slot    (nom_slot),
-    .nom_flit    (nom_flit),
+    .nom_slot    (slot),
+    .nom_flit    (flit),
     .vc2_wait    (vc2_wait),
     .granted     (grant.grant),
     .grant_mark  (grant.mark),
     .send_valid  (out.send_valid),
     .send_vc     (out.send_vc),
     .send_flit   (out.send_flit),
-    .enter_wait  (out.enter_wait),
-    .vc_mask     (vc_mask),
-    .input_mask  (input_mask),
-    .vc_hot      (vc_hot)
+    .enter_wait  (out.enter_wait)
 );

@@ -1,21 +1,24 @@
-// Cover points of a torus output stage: every input on every legal VC, and
-// VC2 contention
+// Cover points of a torus output stage: every input on every legal VC, VC2
+// contention and the owed requesters
 
 module fa_alloc_out_cov
   import fa_pkg::*;
 #(
     parameter int unsigned PortId = 0
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic [NumBanks-1:0]              named     [NumPorts],
-    input logic [NumBanks-1:0][VcWidth-1:0] nom_vc    [NumPorts],
-    input logic [NumPorts-1:0]              granted,
-    input logic [NumPorts-1:0]              vc2_wait,
-    input logic                             grant_mark,
-    input logic                             send_valid,
-    input logic [ VcWidth-1:0]              send_vc,
-    input logic                             enter_wait
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic [       NumVcs-1:0][NumRequesters-1:0] named,
+    input logic [NumRequesters-1:0]                    ask        [NumVcs],
+    input logic [NumRequesters-1:0]                    blocked    [NumVcs],
+    input logic [NumRequesters-1:0]                    req_granted,
+    input logic [       NumVcs-1:0]                    vc_grant,
+    input logic [     NumPorts-1:0]                    granted,
+    input logic [     NumPorts-1:0]                    vc2_wait,
+    input logic                                        grant_mark,
+    input logic                                        send_valid,
+    input logic [      VcWidth-1:0]                    send_vc,
+    input logic                                        enter_wait
 );
 
   default clocking cb @(posedge clk);
@@ -40,10 +43,32 @@ module fa_alloc_out_cov
       vc2_head[i] = (i != PortId) && vc2_wait[i];
       vc2_nominee[i] = 1'b0;
       for (int b = 0; b < NumBanks; b++) begin
-        if (i != PortId && named[i][b] && nom_vc[i][b] == VcWidth'(Vc2)) vc2_nominee[i] = 1'b1;
+        if (i != PortId && named[Vc2][i*NumBanks+b]) vc2_nominee[i] = 1'b1;
       end
     end
   end
+
+  // Owed requesters keeping a group, and requesters that lost to every other
+  // requester that can ask here before their grant
+  localparam logic [NumRequesters-1:0] Asking =
+      ~(NumRequesters'({NumBanks{1'b1}}) << (PortId * NumBanks));
+
+  logic kept;
+  logic granted_last;
+
+  fa_alloc_grant_cov #(
+      .NumGroups(NumVcs),
+      .Asking   (Asking)
+  ) u_grant_cov (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ask        (ask),
+      .blocked    (blocked),
+      .granted    (req_granted),
+      .group_grant(vc_grant),
+      .kept       (kept),
+      .last_won   (granted_last)
+  );
 
   // Every point has its own label, because Verilator merges the points of
   // generate loops in the coverage data.
@@ -102,6 +127,10 @@ module fa_alloc_out_cov
   `FA_COVER(c_vc2_two_nominations, $countones(vc2_nominee) >= 2)
   `FA_COVER(c_vc2_wait_while_straight, enter_wait && grant_mark)
 
+  // Owed requesters
+  `FA_COVER(c_owed_keeps_group, kept)
+  `FA_COVER(c_granted_after_losing_to_all, granted_last)
+
   `undef FA_COVER
 
 endmodule
@@ -109,14 +138,17 @@ endmodule
 bind fa_alloc_out fa_alloc_out_cov #(
     .PortId(PortId)
 ) u_alloc_out_cov (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .named     (named),
-    .nom_vc    (nom_vc),
-    .granted   (grant.grant),
-    .vc2_wait  (vc2_wait),
-    .grant_mark(grant.mark),
-    .send_valid(out.send_valid),
-    .send_vc   (out.send_vc),
-    .enter_wait(out.enter_wait)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .named      (named),
+    .ask        (u_grant.ask),
+    .blocked    (u_grant.blocked),
+    .req_granted(u_grant.granted),
+    .vc_grant   (vc_grant),
+    .granted    (grant.grant),
+    .vc2_wait   (vc2_wait),
+    .grant_mark (grant.mark),
+    .send_valid (out.send_valid),
+    .send_vc    (out.send_vc),
+    .enter_wait (out.enter_wait)
 );

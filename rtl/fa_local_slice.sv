@@ -47,6 +47,7 @@ module fa_local_slice
   ) u_alloc_local (
       .clk  (clk),
       .rst_n(rst_n),
+      .cfg  (cfg),
       .nom  (nom),
       .grant(grant),
       .ej   (ej_local),

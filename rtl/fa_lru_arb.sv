@@ -14,8 +14,10 @@ module fa_lru_arb #(
     output logic [N-1:0][N-1:0] above
 );
 
-  // Upper triangle, order_q[i][j] for i < j
+  // Upper triangle, order_q[i][j] for i < j. The rest is constant and unread.
+  // verilator lint_off UNUSEDSIGNAL
   logic [N-1:0][N-1:0] order_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar i = 0; i < N; i++) begin : g_row
     for (genvar j = 0; j < N; j++) begin : g_col

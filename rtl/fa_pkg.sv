@@ -36,6 +36,7 @@ package fa_pkg;
   // Slot memory: two banks per input, the even and the odd slots of every
   // pool, each in its own macro with one read port
   localparam int unsigned NumBanks = 2;
+  localparam int unsigned NumRequesters = NumPorts * NumBanks;
   localparam int unsigned SlotMemWords = 64;
 
   // Route table geometry: four entries per word, one entry per byte

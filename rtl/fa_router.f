@@ -16,6 +16,7 @@ rtl/fa_flush_csr_if.sv
 rtl/fa_sram_sp.sv
 rtl/fa_slot_mem.sv
 rtl/fa_lru_arb.sv
+rtl/fa_alloc_grant.sv
 rtl/fa_route_table.sv
 rtl/fa_route_unit.sv
 rtl/fa_input_port.sv

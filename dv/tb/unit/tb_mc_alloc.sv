@@ -56,6 +56,7 @@ module tb_mc_alloc;
   fa_alloc_local u_alloc_local (
       .clk  (clk),
       .rst_n(rst_n),
+      .cfg  (cfg),
       .nom  (nom),
       .grant(grant[PortLocal]),
       .ej   (ej),

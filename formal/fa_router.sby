@@ -6,6 +6,7 @@ progress stages
 lasso stages
 search stages
 cover router
+progress-out
 
 [options]
 loss: mode prove
@@ -22,6 +23,11 @@ search: depth 20
 search: timeout 480
 router: timeout 480
 progress: timeout 120
+# progress-out: k-induction with smtbmc yices to depth 4, with the harness
+# invariants as assertions. abc pdr is the fallback engine.
+progress-out: mode prove
+progress-out: depth 4
+progress-out: timeout 120
 loss: depth 3
 credit: depth 6
 flush: depth 6
@@ -31,6 +37,7 @@ router: smtbmc yices
 progress: abc pdr
 lasso: smtbmc yices
 search: abc bmc3
+progress-out: smtbmc yices
 
 [script]
 loss: read_slang -D FA_PROP_LOSS -I . -f rtl/fa_router.f fa_formal_top.sv --top fa_formal_top
@@ -41,6 +48,8 @@ progress: read_slang -f rtl/fa_router.f fa_formal_alloc.sv --top fa_formal_alloc
 search: read_slang -f rtl/fa_router.f fa_formal_alloc.sv --top fa_formal_alloc
 lasso: read_slang -D FA_PROGRESS_LASSO -f rtl/fa_router.f fa_formal_alloc.sv --top fa_formal_alloc
 stages: prep -top fa_formal_alloc
+progress-out: read_slang rtl/fa_pkg.sv rtl/fa_nom_if.sv rtl/fa_grant_if.sv rtl/fa_out_if.sv rtl/fa_tok_if.sv rtl/fa_ej_if.sv rtl/fa_mq_if.sv rtl/fa_lru_arb.sv rtl/fa_alloc_grant.sv rtl/fa_alloc_out.sv rtl/fa_alloc_local.sv fa_formal_grant_obs.sv fa_formal_grant.sv --top fa_formal_grant
+progress-out: prep -top fa_formal_grant
 router: prep -top fa_formal_top
 router: memory_map
 router: opt -fast
@@ -54,3 +63,5 @@ rtl ../rtl
 fa_formal_top.sv
 fa_formal_props.svh
 fa_formal_alloc.sv
+fa_formal_grant.sv
+fa_formal_grant_obs.sv

@@ -127,9 +127,9 @@ coverage: test
 
 # Proofs on the reduced three-port router, one line per property, and the
 # reachability covers of its harness. The progress proof is a known open item.
-FORMAL_TASKS := loss credit flush progress progress-in cover
+FORMAL_TASKS := loss credit flush progress-in progress-out cover
 formal:
-	@FA_FORMAL_KNOWN="progress" formal/run.sh $(BUILD)/formal $(RESULTS) $(FORMAL_TASKS)
+	@formal/run.sh $(BUILD)/formal $(RESULTS) $(FORMAL_TASKS)
 
 # Murphi models of the flush protocol and of VC2 flow control (outside CI)
 model:

@@ -5,6 +5,7 @@ flush router
 progress stages
 progress-in
 cover router
+progress-out
 
 [options]
 loss: mode prove
@@ -18,6 +19,11 @@ cover: mode cover
 cover: depth 16
 router: timeout 480
 progress: timeout 120
+# progress-out: k-induction with smtbmc yices to depth 4, with the harness
+# invariants as assertions. abc pdr is the fallback engine.
+progress-out: mode prove
+progress-out: depth 4
+progress-out: timeout 120
 loss: depth 3
 credit: depth 6
 flush: depth 6
@@ -26,6 +32,7 @@ flush: depth 6
 router: smtbmc yices
 progress: abc pdr
 progress-in: smtbmc yices
+progress-out: smtbmc yices
 
 [script]
 loss: read_slang -D FA_PROP_LOSS -I . -f rtl/fa_router.f fa_formal_top.sv --top fa_formal_top
@@ -36,6 +43,8 @@ progress: read_slang -f rtl/fa_router.f fa_formal_alloc.sv --top fa_formal_alloc
 progress-in: read_slang -f rtl/fa_router.f fa_formal_alloc_in.sv --top fa_formal_alloc_in
 progress-in: prep -top fa_formal_alloc_in
 stages: prep -top fa_formal_alloc
+progress-out: read_slang rtl/fa_pkg.sv rtl/fa_nom_if.sv rtl/fa_grant_if.sv rtl/fa_out_if.sv rtl/fa_tok_if.sv rtl/fa_ej_if.sv rtl/fa_mq_if.sv rtl/fa_lru_arb.sv rtl/fa_alloc_grant.sv rtl/fa_alloc_out.sv rtl/fa_alloc_local.sv fa_formal_grant_obs.sv fa_formal_grant.sv --top fa_formal_grant
+progress-out: prep -top fa_formal_grant
 router: prep -top fa_formal_top
 router: memory_map
 router: opt -fast
@@ -50,3 +59,5 @@ fa_formal_top.sv
 fa_formal_props.svh
 fa_formal_alloc.sv
 fa_formal_alloc_in.sv
+fa_formal_grant.sv
+fa_formal_grant_obs.sv

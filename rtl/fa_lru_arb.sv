@@ -14,7 +14,7 @@ module fa_lru_arb #(
     output logic [N-1:0][N-1:0] above
 );
 
-  // Only the upper triangle, order_q[i][j] for i < j, is stored
+  // Upper triangle, order_q[i][j] for i < j. The rest is constant and unread.
   // verilator lint_off UNUSEDSIGNAL
   logic [N-1:0][N-1:0] order_q;
   // verilator lint_on UNUSEDSIGNAL

@@ -126,7 +126,7 @@ coverage: test
 	@dv/coverage/report.sh $(BUILD)/coverage $(RESULTS) "$(COVER_BENCHES)"
 
 # Proofs on the reduced three-port router, one line per property, and the
-# reachability covers of its harness. The progress proof is a known open item.
+# reachability covers of its harness
 FORMAL_TASKS := loss credit flush progress-in progress-out cover
 formal:
 	@formal/run.sh $(BUILD)/formal $(RESULTS) $(FORMAL_TASKS)

@@ -25,8 +25,8 @@ module fa_formal_alloc_in
     input logic [NumPorts-1:0]               mark_in,
 
     // Tracked bank and pair, held after the first cycle
-    input logic                              sym_bank,
-    input logic [$clog2(NumPairs)-1:0]       sym_pair
+    input logic                        sym_bank,
+    input logic [$clog2(NumPairs)-1:0] sym_pair
 );
 
   localparam int unsigned Vc2Base = Vc2 * SlotsPerVc;
@@ -34,10 +34,7 @@ module fa_formal_alloc_in
   // Outputs of the reduced build
   localparam logic [NumPorts-1:0] Present = NumPorts'(1 << PortEast | 1 << PortWest | 1 << PortLocal);
 
-  // Pairs at the outputs of the reduced build, and their bound M = P V (V + 1)
-  localparam int unsigned LivePairs = 3 * NumVcs;
-  localparam int unsigned PairBound = LivePairs * (NumVcs + 1);
-
+  // Pairs at the outputs of the reduced build
   function automatic logic live_pair(input int unsigned pair);
     return Present[pair/NumVcs];
   endfunction
@@ -153,7 +150,7 @@ module fa_formal_alloc_in
 
   // Arbiter orders. Every order is total, and the pairs of outputs that are
   // not present never have a candidate.
-  logic [NumPairs-1:0][NumPairs-1:0] pair_above[NumBanks];
+  logic [  NumPairs-1:0][  NumPairs-1:0] pair_above [NumBanks];
   logic [NumEntries-1:0][NumEntries-1:0] entry_above[NumPorts];
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_pair_view
@@ -173,7 +170,13 @@ module fa_formal_alloc_in
     for (genvar i = 0; i < NumPairs; i++) begin : g_i
       for (genvar j = 0; j < NumPairs; j++) begin : g_j
         for (genvar k = 0; k < NumPairs; k++) begin : g_k
-          if (live_pair(i) && live_pair(j) && live_pair(k) && i != j && j != k && i != k) begin : g_live
+          if (live_pair(
+                  i
+              ) && live_pair(
+                  j
+              ) && live_pair(
+                  k
+              ) && i != j && j != k && i != k) begin : g_live
             assign pair_broken[b][i][j][k] =
                 (pair_above[b][i][j] == pair_above[b][j][i]) ||
                 (pair_above[b][i][j] && pair_above[b][j][k] && !pair_above[b][i][k]);
@@ -212,7 +215,8 @@ module fa_formal_alloc_in
       if (u_in.valid_q[b]) begin
         if (u_in.slot_q[b][0] != 1'(b)) regs_agree = 1'b0;
         if (u_in.pick_q[b] != (BankSlots'(1) << u_in.slot_q[b][SlotWidth-1:1])) regs_agree = 1'b0;
-        if ((u_in.pair_q[b] & (u_in.pair_q[b] - 1'b1)) != '0 || u_in.pair_q[b] == '0) regs_agree = 1'b0;
+        if ((u_in.pair_q[b] & (u_in.pair_q[b] - 1'b1)) != '0 || u_in.pair_q[b] == '0)
+          regs_agree = 1'b0;
         for (int p = 0; p < NumPairs; p++) begin
           if (u_in.pair_q[b][p] && !u_in.in_group[u_in.slot_q[b]][p/NumVcs][p%NumVcs]) begin
             regs_agree = 1'b0;
@@ -249,17 +253,17 @@ module fa_formal_alloc_in
   end
 
   // A hold lasts until its branch departs
-  logic [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] hold_q;
-  logic [BankSlots-1:0] held_pick_q[NumBanks][NumPorts][NumVcs];
-  logic [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] held_departs_q;
-  logic                 holds_kept;
+  logic [ NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] hold_q;
+  logic [BankSlots-1:0]                           held_pick_q    [NumBanks][NumPorts][NumVcs];
+  logic [ NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] held_departs_q;
+  logic                                           holds_kept;
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < NumBanks; b++) begin
       for (int o = 0; o < NumPorts; o++) begin
         for (int v = 0; v < NumVcs; v++) begin
-          hold_q[b][o][v]         <= rst_n && u_in.hold_q[b][o][v];
-          held_pick_q[b][o][v]    <= u_in.held_pick_q[b][o][v];
+          hold_q[b][o][v] <= rst_n && u_in.hold_q[b][o][v];
+          held_pick_q[b][o][v] <= u_in.held_pick_q[b][o][v];
           held_departs_q[b][o][v] <= slot.sel_valid[b] && slot.depart[b][o] &&
               (u_in.held_pick_q[b][o][v] == (BankSlots'(1) << slot.sel_slot[b][SlotWidth-1:1]));
         end
@@ -295,9 +299,8 @@ module fa_formal_alloc_in
     if (rst_n) assume (sym_bank == sym_bank_q && sym_pair == sym_pair_q);
   end
 
-  // Cycles with a candidate in the tracked pair since its last nomination
-  logic       has;
-  logic [5:0] wait_q;
+  // The tracked pair has a candidate in this cycle
+  logic has;
 
   always_comb begin
     has = 1'b0;
@@ -313,21 +316,15 @@ module fa_formal_alloc_in
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || (u_in.chosen_valid[sym_bank] && u_in.chosen_pair[sym_bank][sym_pair])) begin
-      wait_q <= '0;
-    end else if (has && wait_q != '1) begin
-      wait_q <= wait_q + 1'b1;
-    end
-  end
-
-  // The measure behind the bound: the wait, plus the live pairs above the
-  // tracked one, plus for each of those and itself the other bank's entries
-  // above its own entry at that output. A cycle with a candidate that does not
-  // nominate the pair takes one from the pairs or from the entries.
-  logic [NumPairs-1:0]               above_sym;
-  logic [NumPairs-1:0][NumVcs-1:0]   entries_over;
-  logic [7:0]                        measure;
+  // What stands between the tracked pair and its nomination: the live pairs
+  // above it, and for each of those and itself the other bank's entries above
+  // its own entry at that output. Neither set gains a member until the pair is
+  // nominated, and a cycle with a candidate that does not nominate it removes
+  // a member. The sets hold at most 8 and 27 members, so the pair is
+  // nominated within 36 of its cycles with a candidate (M of the reduced
+  // build).
+  logic [NumPairs-1:0]             above_sym;
+  logic [NumPairs-1:0][NumVcs-1:0] entries_over;
 
   for (genvar q = 0; q < NumPairs; q++) begin : g_measure
     localparam int unsigned O = q / NumVcs;
@@ -346,19 +343,27 @@ module fa_formal_alloc_in
     end
   end
 
-  always_comb begin
-    measure = 8'(wait_q);
-    for (int q = 0; q < NumPairs; q++) begin
-      measure += 8'(above_sym[q]);
-      for (int v = 0; v < NumVcs; v++) measure += 8'(entries_over[q][v]);
-    end
+  logic                            started_q;
+  logic                            has_q;
+  logic                            nominated_q;
+  logic [NumPairs-1:0]             above_sym_q;
+  logic [NumPairs-1:0][NumVcs-1:0] entries_over_q;
+
+  always_ff @(posedge clk) begin
+    started_q      <= rst_n;
+    has_q          <= has;
+    nominated_q    <= u_in.chosen_valid[sym_bank] && u_in.chosen_pair[sym_bank][sym_pair];
+    above_sym_q    <= above_sym;
+    entries_over_q <= entries_over;
   end
 
-  logic waits_bounded;
-  logic measures_bounded;
+  logic sets_kept;
+  logic step_taken;
 
-  assign waits_bounded    = 32'(wait_q) < PairBound;
-  assign measures_bounded = 32'(measure) < PairBound;
+  assign sets_kept = !started_q || nominated_q ||
+      ((above_sym & ~above_sym_q) == '0 && (entries_over & ~entries_over_q) == '0);
+  assign step_taken = !started_q || nominated_q || !has_q ||
+      (above_sym_q & ~above_sym) != '0 || (entries_over_q & ~entries_over) != '0;
 
   always_comb begin
     if (rst_n) begin
@@ -367,8 +372,8 @@ module fa_formal_alloc_in
       a_holds_sound : assert (holds_sound);
       a_held_alone : assert (held_alone);
       a_holds_kept : assert (holds_kept);
-      a_measure : assert (measures_bounded);
-      a_pair_bound : assert (waits_bounded);
+      a_sets_kept : assert (sets_kept);
+      a_step_taken : assert (step_taken);
     end
   end
 

@@ -12,8 +12,10 @@ loss: mode prove
 credit: mode prove
 flush: mode prove
 progress: mode prove
+# progress-in: k-induction with smtbmc yices to depth 2. The harness
+# invariants are assertions and are 1-inductive.
 progress-in: mode prove
-progress-in: depth 4
+progress-in: depth 2
 progress-in: timeout 120
 cover: mode cover
 cover: depth 16

@@ -487,7 +487,7 @@ checker.
 Formal proofs
 -------------
 
-``make formal`` runs four proofs with SymbiYosys, of which three close, on the
+``make formal`` runs five proofs with SymbiYosys on the
 router built with the east, west and local ports, 2 slots per VC and a 4-word
 route table (see "Build options" in the interface specification). At this size
 the slot memory banks are behavioural arrays with the timing of the macro. Each
@@ -563,22 +563,34 @@ it waits like any other branch.
        results come in arrival order, so a token sets its flag only after
        every flit that arrived before it on its input is routed.
      - k-induction, depth 6, full proof
-   * - ``formal-progress``
-     - A branch that is eligible in every cycle (room for its VC at its
-       output, by the mark rule for VC2, and no token or marker on that
-       output) leaves within N = 16 cycles. This proof runs on the input
-       stages of the three inputs and the output stages of east, west and
-       local, with slot state, credits, tokens and room free and held by the
-       rules listed below.
-     - Fails. PDR (``abc pdr``) found a counterexample in 91 s in one run
-       of ``make formal`` and reached the 120 s limit in the next. After a
-       counterexample, sby stops with an error, because this Yosys release
-       cannot convert the trace. ``make formal`` reports a known failure in
-       both cases.
+   * - ``formal-progress-in``
+     - One input stage of the reduced build (the local input, 2 slots per VC)
+       with free room and free grants of its nominated branches, and route
+       results held by the input port's rules. For a symbolic bank and
+       (output, group) pair, the live pairs above it and the other bank's
+       entries above the entries of those pairs never gain a member until the
+       pair is nominated, and each cycle with a candidate that does not
+       nominate it removes a member. With at most 8 pairs and 27 entries the
+       pair is nominated within M = 36 of those cycles. A held slot is
+       pending at its output and in its group, it is the only slot of its
+       bank that offers a branch in that group, and its hold lasts until the
+       branch departs. The arbiter orders stay total.
+     - k-induction (smtbmc yices), depth 2, full proof in 62 s in one run
+       under load. The count of cycles itself is left to the counting step
+       above, because a summed measure did not close in 15 minutes. The
+       checker's ``a_pair_bound`` asserts the count in simulation. A
+       deliberate test bug on a copy of the tree (every clash to bank 0)
+       fails ``a_step_taken`` in a bounded run of depth 10.
+   * - ``formal-progress-out``
+     - The output stages of east, west and local with free nominations, for
+       the output stage's part of the bound (see its harness).
+     - k-induction (smtbmc yices), depth 4, passed in 54 s in one run on
+       this branch.
 
-The progress harness holds its free inputs to rules that the loss and credit
-proofs establish on the router or that the route unit and the input port
-apply by construction:
+The earlier progress harness of both stages (``fa_formal_alloc``), which
+``make formal`` no longer runs, held its free inputs to rules that the loss and
+credit proofs establish on the router or that the route unit and the input
+port apply by construction:
 
 * A slot holds only branches that the branch rules allow from its input and
   pool, with their VCs, and none while its input is disabled. The local input

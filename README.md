@@ -174,9 +174,9 @@ figures count Verilator's points (a line point is a block of statements, a
 branch point one arm of a condition). The cycle model of the allocator
 (`make alloc-model`) fixed the allocator's form before its RTL was written.
 With the shipped rules and two slot memory banks per input it keeps every
-output at least 85.9% busy under the saturation load on seeds 1 to 3, while one
-nomination per input under the same rules leaves the lowest output at 65.4% to
-67.3%. Its figures are in "Throughput" of the specification. `make model` checks the flush protocol
+output at least 83.2% busy under the saturation load on seeds 1 to 3, while one
+nomination per input with the rules of design review P6 and P7 leaves the
+lowest output at 65.4% to 67.3%. Its figures are in "Throughput" of the specification. `make model` checks the flush protocol
 models, the flush pipeline model and the VC2 flow-control model, each with
 negative variants that must fail. Its last runs are described under known
 issues.
@@ -199,19 +199,18 @@ the suite, and `make ci` lists it without counting it.
   path from the `*_in_mark_ack` pins, with their 500 ps input delay, through
   the output port into the input stages' pointers, which is the worst path of
   this tree. The flat synthesis meets 2.5 ns with margin (table above).
-- `formal-progress` fails. On the input and output stages of the reduced
-  build, the `search` task of `formal/fa_router.sby` finds a branch waiting
-  longer than N = 16 cycles, and its `lasso` task finds a schedule of three
-  cycles, repeating for ever, in which one slot's branch is eligible in every
-  cycle and never leaves while its input is served. The output's round robin
-  pointers and the input stage's bank choices fall into a repeating pattern
-  that always serves another request in the slot's cycles (see "Formal
-  proofs" in the design review). The urgent-bank rule of "Allocation" in the
-  architecture was added after that schedule was found, and the `lasso` task
-  then ran into its 480 s limit without a result, so the rule is not shown to
-  close it. The harness holds the stages' free inputs to rules of the input
-  port and output ports, and the case has not been confirmed on the whole
-  router. `make ci` runs the `progress` task for 120 s and lists it as known.
+- `formal-progress-in` proves the facts behind the input stage's bound M on
+  one input stage with free room and grants, not the count of cycles itself,
+  which follows from them by counting. A proof with the summed measure did not
+  close in 15 minutes. The count is asserted in simulation by
+  `fa_alloc_in_chk` (`a_pair_bound`) with the shipped M = 60.
+- The per-branch count of `fa_alloc_in_chk` (`a_progress_bound`, N = 18,240)
+  also counts cycles in which a flush token or release marker takes the
+  output, which the bound of "Progress bound" in the architecture leaves out.
+- The owed rule of the output stages needs the reserved VC2 credit of the
+  VC2 handoff (see "Progress bound" in the architecture). Until that handoff
+  is merged, the entering room hint is in place and an owed entering flit can
+  let a mark request take the freed credit.
 - The proofs cut the management unit's outputs and hold the configuration at
   symbolic legal values, so the management unit is not covered by them. The
   full-size progress bound of 1,024 cycles in the allocator checker is a

@@ -212,6 +212,25 @@ flit (X first, the shorter way round, ties to east or north). These are
 registered, and the cycle after the take only ANDs the entry with the legal
 outputs and counts the removed branches.
 
+The management next hop is decoded to one bit per output and ANDed with the
+hops its input allows and with the port enables. The allowed hops are a
+constant of the input (straight on, from x into y and local, or all five from
+the local input), so the turn check is a constant mask folded into the enable
+check of the take cycle. A hop outside the mask is a turn drop, and a
+destination outside the torus or a hop toward a disabled port is an
+undeliverable drop. The take cycle registers the single branch, or the free
+with its drop flag. In the cycle after the take the registered turn drop is one
+more input to the ``TURN`` count of removed spike branches, which is zero in
+that cycle because a management flit makes no lookup. The route result itself
+gains no logic after the macro's read data.
+
+Such hops arise only when tiles disagree on ``SIZE`` or ``POSITION``, but they
+must not reach the allocator. An output stage never grants its own input, so a
+U-turn would stay at the head of its input's VC2 for ever. A turn from y into x
+would be granted as an entering flit, but it breaks the X-then-Y order that
+keeps VC2 free of deadlock between rings, since each ring's bubble covers only
+that ring.
+
 Each input has a copy of the 4,096-tree table, which lets five lookups run in
 one cycle. A copy is one ``fakeram7_2048x39`` single-port macro. Entry
 ``tree[1:0]`` of word ``tree[11:2]`` holds a tree's 5-bit mask, with four

@@ -5,7 +5,7 @@ The router plan was reviewed before design work by reviewers who had no part
 in it and worked from the requirements and the plan alone. They worked
 concrete cases through it and reported faults they could show. A second
 review of the plan added five more cases, and our own review of the
-specification while writing the flush rules found one more. Rows S8 to S12
+specification while writing the flush rules found one more. Rows S8 to S13
 were added during design and verification. Each row gives the failing case,
 its severity, what was changed, and the test or run that covers it. Test names
 are ``bench.test`` as listed in ``dv/tests.list``.
@@ -267,6 +267,35 @@ are ``bench.test`` as listed in ``dv/tests.list``.
        timeouts, held tags and the table words left by the writes must be as
        predicted, and after the rejoin every remote access must complete. VC2
        credits are not checked for all being out at once.
+   * - S13
+     - Found by reading the route unit, and not run by any test. A management
+       flit's next hop was not checked against the turn rules. In an 8 by 2
+       torus where tile (7,0) holds a width of 16 in ``SIZE``, a read from
+       (5,0) or (6,0) to (1,0) goes east and reaches the west input of (7,0),
+       which works out dx = 10 of 16 and gives it the west output as its next
+       hop. An output stage never grants its own input, so the read stays at
+       the head of that input's VC2 for ever. Every later management flit that
+       arrives there waits behind it, the east VC2 credits of (6,0) run out,
+       and eastbound management flits back up along row 0. A tile with a
+       wrong x in ``POSITION`` turns a flit from its column ring into its row
+       ring, which breaks the X-then-Y order between rings.
+     - Deadlock
+     - The route unit drops a management flit whose next hop is a U-turn or
+       a turn from y into x, counts it as ``TURN`` and frees its slot, and the
+       requester sees its read time out. ``TURN`` was chosen because the hop
+       breaks the turn rules, while ``UNDELIVERABLE`` stays for a destination
+       or port that the tile's own registers rule out. A flit that circles a
+       ring straight on, which inconsistent registers can also cause, passes
+       every hop check. The specification therefore makes consistent
+       ``SIZE`` and ``POSITION`` a rule for software and says how such a flit
+       is removed. No hardware stops it.
+     - ``torus.mgmt_bad_turn`` and ``route_unit.mgmt_turns``, which are being
+       added. The torus test gives one tile an inconsistent size or
+       coordinate, routes remote reads and writes through it from several
+       tiles, checks the error counts and the requesters' timeouts, and then
+       checks that remote access between every other pair still works. The
+       route unit test offers management flits whose next hop is a U-turn or
+       a turn from y into x on every torus input. No test runs a circling flit.
 
 Review of the two-stage allocation
 ----------------------------------

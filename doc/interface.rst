@@ -412,9 +412,77 @@ Management flits
 Management flits route by destination, x first, around each ring the shorter
 way. With dx = (dest_x - x) mod width, the flit goes east when 2 dx <= width
 and west otherwise, and the same in y with north and south. When dx and dy are
-both zero it goes to the local management unit. A destination with
-``dest_x > width-1`` or ``dest_y > height-1``, or a next hop through a
-disabled port, drops the flit and counts it (``UNDELIVERABLE``).
+both zero it goes to the local management unit.
+
+Software must write into every tile a ``SIZE`` equal to the number of tiles in
+its row (width) and in its column (height). The ``POSITION`` of every tile must
+be one more in x than that of its west neighbour with the same y, and one more
+in y than that of its south neighbour with the same x, modulo the width and
+height. With such registers the shorter way never leads back out of the port
+a flit came in on or from y into x, and a management flit crosses each ring's
+dateline at most once.
+
+A management flit from a torus input may go straight on, turn from an x port
+into a y port, or go to the local output, as a spike may. A flit from the local
+input may take any next hop. The next hop is checked in the order of the table
+below, and a dropped flit is counted once, under the first rule that drops it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Next hop
+     - Outcome
+   * - any
+     - none, destination outside the torus (``dest_x > width-1`` or
+       ``dest_y > height-1``)
+     - dropped (``UNDELIVERABLE``)
+   * - torus
+     - same port (U-turn)
+     - dropped (``TURN``)
+   * - y port
+     - x port
+     - dropped (``TURN``)
+   * - any
+     - disabled torus port
+     - dropped (``UNDELIVERABLE``)
+   * - any
+     - any other
+     - legal, VC2
+
+The two turn rules catch a tile whose registers disagree with those of its
+neighbours. For example, in an 8 by 2 torus where tile (7,0) holds a width of
+16, a read from (5,0) to (1,0) leaves east (dx = 4, a tie) and (6,0) sends it
+on east. At (7,0), dx = (1 - 7) mod 16 = 10, so its next hop would be west,
+back out of the port it came in on. The read is dropped at (7,0) and counted
+there (``TURN``). Likewise a tile whose x in ``POSITION`` is wrong would send a
+flit that reaches it from its column ring into its row ring.
+
+A dropped management flit frees its slot and returns its credit like any flit
+dropped at the route stage, and its sender gets no sign of the drop. A read
+whose request or response is dropped ends with ``timeout`` at its requester,
+and its tag stays held until ``abort``, since no late response comes. A dropped
+write is not reported, but a later read from the same tile to the same
+destination takes the same path while the registers on it are unchanged, so
+the fencing read times out as well.
+
+Management flits have no dateline rule. VC2 is kept free of deadlock by the
+critical bubble of each ring and not by a second VC, so a management flit may
+cross a dateline straight on.
+
+The router checks a hop against its own registers only, a management flit has
+no room for a hop count, and VC2 has no second channel to mark a dateline
+crossing. When the registers of a ring break the rule above so that every tile
+of the ring sends a flit straight on, the flit therefore circles that ring for
+ever. For example, if every tile of a row of 4 holds a width of 8, a flit for
+x = 4 goes east at every tile, with dx of 4, 3, 2 and 1 and then 4 again after
+the wrap. Each such flit holds a VC2 slot of the ring, and enough of them fill
+every VC2 slot of the ring except the bubble, after which no management flit
+can enter it. A circling flit stays until the ports at both ends of a link of
+its ring are disabled, and it is then removed by the rules for disabled ports
+(see Reset and configuration). Software therefore corrects a tile of such a
+ring with the ports at both ends of its links disabled (lock A needs its own
+ports disabled), which removes the circling flits of its rings.
 
 Latency
 -------
@@ -974,7 +1042,8 @@ count separately.
    * - 0
      - ``TURN``
      - A spike branch is removed for a U-turn, a Y-to-X turn or a second
-       dateline crossing on VC1
+       dateline crossing on VC1, or a management flit whose next hop is a
+       U-turn or a Y-to-X turn is dropped
    * - 1
      - ``DISABLED_BRANCH``
      - A spike branch toward a disabled port is removed at the route stage, or

@@ -252,6 +252,12 @@ the suite, and `make ci` lists it without counting it.
   stages never grant a U-turn, so a neighbour with an inconsistent `SIZE`
   could hold an input's VC2 head for ever. This was found by reading, and no
   test runs it.
+- A management flit can circle a ring for ever when the tiles of that ring
+  disagree on `SIZE` or `POSITION` so that each sends it straight on (every
+  tile of a row of 4 holding a width of 8, for example). A flit has no room
+  for a hop count, so no hop check sees this. The specification makes
+  consistent registers a rule for software and says how a port disable
+  removes such a flit. No test runs it.
 - The flush pipeline model `flush_pipe` has one nomination per input, where the
   allocator has one per slot memory bank. It therefore does not check the
   second bank's nomination, the bank order, two departures from one input in a

@@ -460,8 +460,9 @@ flit that reaches it from its column ring into its row ring.
 
 A dropped management flit frees its slot and returns its credit like any flit
 dropped at the route stage, and its sender gets no sign of the drop. A read
-whose request or response is dropped ends with ``timeout`` at its requester,
-and its tag stays held until ``abort``, since no late response comes. A dropped
+whose request or response is dropped ends with ``timeout`` at its requester
+(with ``REMOTE_TIMEOUT`` not 0, otherwise it stays ``busy``), and its tag stays
+held until ``abort``, since no late response comes. A dropped
 write is not reported, but a later read from the same tile to the same
 destination takes the same path while the registers on it are unchanged, so
 the fencing read times out as well.

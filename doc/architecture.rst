@@ -216,9 +216,15 @@ The management next hop is decoded to one bit per output and ANDed with the
 hops its input allows and with the port enables. The allowed hops are a
 constant of the input (straight on, from x into y and local, or all five from
 the local input), so the turn check is a constant mask folded into the enable
-check of the take cycle. A hop outside the mask is a turn drop, and a
-destination outside the torus or a hop toward a disabled port is an
-undeliverable drop. The take cycle registers the single branch, or the free
+check of the take cycle. The checks follow the order of the specification.
+A destination outside the torus is an undeliverable drop and never a turn
+drop, although the next-hop function still gives it a port. At x = 7 of a row
+of 8, for example, a destination x = 9 gives dx = 2 and a hop east, which
+would be a U-turn on the east input. The turn drop is therefore qualified by
+the destination being inside the torus. A hop outside the mask is then a turn
+drop whether its port is enabled or not, and only a hop inside the mask toward
+a disabled port is an undeliverable drop. Every dropped flit raises exactly
+one of the two flags. The take cycle registers the single branch, or the free
 with its drop flag. In the cycle after the take the registered turn drop is one
 more input to the ``TURN`` count of removed spike branches, which is zero in
 that cycle because a management flit makes no lookup. The route result itself

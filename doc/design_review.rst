@@ -286,9 +286,34 @@ are ``bench.test`` as listed in ``dv/tests.list``.
        breaks the turn rules, while ``UNDELIVERABLE`` stays for a destination
        or port that the tile's own registers rule out. A flit that circles a
        ring straight on, which inconsistent registers can also cause, passes
-       every hop check. The specification therefore makes consistent
-       ``SIZE`` and ``POSITION`` a rule for software and says how such a flit
-       is removed. No hardware stops it.
+       every hop check, and a tile with a wrong coordinate can take a flit
+       meant for its neighbour, execute it and answer a read with the read's
+       tag. No hardware detects either. The specification therefore makes
+       consistent ``SIZE`` and ``POSITION`` a rule for software and gives a
+       procedure that corrects them and removes such flits.
+
+       An independent review of the first text of this change found five
+       faults, fixed in the specification before the RTL was built. The
+       correction procedure disabled only the ports of the corrected tile. In
+       a 4 by 4 torus with ``CREDITS`` of 1, three writes (1,3) to (1,0), (1,2)
+       to (1,3) and (1,1) to (1,2) hand the mark of column 1's north ring to
+       (1,0), so disabling (1,0) cleared it and enabling gave none back, and
+       four writes (1,y) to (1,y+2) then stopped VC2. The correction now
+       stops the cores after a common release and disables the rings of the
+       tile at every router, as for the reset of one router, so each ring gets
+       one mark back from its dateline output. The register rule did not
+       forbid a skewed numbering (a 4 by 2 torus with row 1 numbered 1, 2, 3,
+       0 drops a write from (0,0) to (1,1) as a turn), and now states the same
+       y along a row, the same x along a column and the step of one. The text
+       claimed the turn rules catch every inconsistent tile, but a wrong x can
+       deliver a flit to the wrong tile unseen, which is now stated. It also
+       left out that a full circling y ring stops the x rings that turn into
+       it, so remote access stops between tiles whose registers are correct.
+       Finally, a destination outside the torus still gets a port from the
+       next-hop function, which at x = 7 of a row of 8 for x = 9 is a U-turn
+       east, so a literal build could count it as ``TURN``. The architecture
+       now qualifies the turn drop with the destination being inside the
+       torus and counts a turn toward a disabled port as ``TURN`` only.
      - ``torus.mgmt_bad_turn`` and ``route_unit.mgmt_turns``, which are being
        added. The torus test gives one tile an inconsistent size or
        coordinate, routes remote reads and writes through it from several

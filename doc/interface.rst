@@ -414,13 +414,18 @@ way. With dx = (dest_x - x) mod width, the flit goes east when 2 dx <= width
 and west otherwise, and the same in y with north and south. When dx and dy are
 both zero it goes to the local management unit.
 
-Software must write into every tile a ``SIZE`` equal to the number of tiles in
-its row (width) and in its column (height). The ``POSITION`` of every tile must
-be one more in x than that of its west neighbour with the same y, and one more
-in y than that of its south neighbour with the same x, modulo the width and
-height. With such registers the shorter way never leads back out of the port
-a flit came in on or from y into x, and a management flit crosses each ring's
-dateline at most once.
+Software must program every tile consistently. Every tile holds in ``SIZE``
+the real width and height of the torus. Every tile of a row holds the same y
+in ``POSITION``, and every tile of a column the same x. Going one tile east, x
+rises by one modulo the width, and going one tile north, y rises by one modulo
+the height. With such registers a management flit reaches its destination the
+shorter way round, it never leaves by the port it came in on or turns from y
+into x, and it crosses each ring's dateline at most once. A skewed numbering
+breaks the rule even when every row on its own counts up by one going east.
+For example, in a 4 by 2 torus whose row 1 is numbered x = 1, 2, 3, 0 from
+west to east, a write from (0,0) to (1,1) goes east to the tile of row 0 that
+holds x = 1 and north into row 1, where the tile it reaches holds x = 2. That
+tile sends it west, a turn from y into x, and drops it.
 
 A management flit from a torus input may go straight on, turn from an x port
 into a y port, or go to the local output, as a spike may. A flit from the local
@@ -450,13 +455,24 @@ below, and a dropped flit is counted once, under the first rule that drops it.
      - any other
      - legal, VC2
 
-The two turn rules catch a tile whose registers disagree with those of its
-neighbours. For example, in an 8 by 2 torus where tile (7,0) holds a width of
-16, a read from (5,0) to (1,0) leaves east (dx = 4, a tie) and (6,0) sends it
-on east. At (7,0), dx = (1 - 7) mod 16 = 10, so its next hop would be west,
-back out of the port it came in on. The read is dropped at (7,0) and counted
-there (``TURN``). Likewise a tile whose x in ``POSITION`` is wrong would send a
-flit that reaches it from its column ring into its row ring.
+A destination outside the torus is therefore never a turn drop, whatever port
+the shorter way would give, and a turn toward a disabled port counts as
+``TURN`` alone.
+
+The turn rules stop the flits that inconsistent registers would lock at the
+head of an input or send against the X-then-Y order. For example, in an 8 by 2
+torus where tile (7,0) holds a width of 16, a read from (5,0) to (1,0) leaves
+east (dx = 4, a tie) and (6,0) sends it on east. At (7,0), dx = (1 - 7) mod 16
+= 10, so its next hop would be west, back out of the port it came in on. The
+read is dropped at (7,0) and counted there (``TURN``).
+
+Other faults of the registers are not detected, and only the rule above
+prevents them. A flit can be delivered to the wrong tile. For example, in an 8
+by 2 torus where tile (3,1) holds x = 4, a write from (0,1) to (4,1) goes east
+and is executed at (3,1), which finds dx and dy zero. A read to (4,1) is
+answered by (3,1), and the response carries the read's tag and address, so the
+requester completes it as if (4,1) had answered. A flit can also circle a ring
+for ever (below).
 
 A dropped management flit frees its slot and returns its credit like any flit
 dropped at the route stage, and its sender gets no sign of the drop. A read
@@ -479,11 +495,12 @@ ever. For example, if every tile of a row of 4 holds a width of 8, a flit for
 x = 4 goes east at every tile, with dx of 4, 3, 2 and 1 and then 4 again after
 the wrap. Each such flit holds a VC2 slot of the ring, and enough of them fill
 every VC2 slot of the ring except the bubble, after which no management flit
-can enter it. A circling flit stays until the ports at both ends of a link of
-its ring are disabled, and it is then removed by the rules for disabled ports
-(see Reset and configuration). Software therefore corrects a tile of such a
-ring with the ports at both ends of its links disabled (lock A needs its own
-ports disabled), which removes the circling flits of its rings.
+can enter it. The stop spreads to tiles whose registers are correct. A flit
+that waits to turn from an x ring into a full y ring holds the head of its
+input's VC2, so the x ring behind it stops as well, and remote access stops
+between every pair of tiles whose path uses one of these rings. Circling flits
+stay until the ports of their ring are disabled, and registers that break the
+rule are corrected as described in Correction of tile registers.
 
 Latency
 -------
@@ -1114,7 +1131,7 @@ credits, arriving flits are dropped and counted (``DEAD_CHANNEL``), and credit
 pulses are ignored. Enabling a port loads its credits and, on a dateline
 output, gives it the ring's critical bubble.
 
-Apart from the rejoin procedure below, coordinates, torus size, port enables
+Apart from the two procedures below, coordinates, torus size, port enables
 and credits change only between steps, while no flit is in flight on the
 affected ports. Table entries can be written at any time.
 
@@ -1160,6 +1177,39 @@ live, so every tile except the reset one then releases step t with every spike
 of step t that these rules do not remove. That release is the common release
 of the first step of the procedure above, and the reset router rejoins at
 step t+1.
+
+Correction of tile registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Registers that break the rule of Management flits are corrected while the
+rings of the affected tiles are down, in the same way as the reset of one
+router. Management flits may then be circling or waiting behind circling
+flits, so VC2 cannot be drained first. Disabling a ring at every router removes
+them, and it also clears every mark of the ring, so that each ring gets
+exactly one mark back when it is enabled. A mark may have moved away from the
+dateline output by then, so disabling the ports of the corrected tile alone
+could leave a ring without any mark. The procedure is:
+
+#. Every core stops after one common release of step t. Software waits until
+   no tile's remote access is ``busy``, and writes ``abort`` at a tile where it
+   stays ``busy`` (a read with a ``REMOTE_TIMEOUT`` of 0, or a command whose
+   flit cannot enter a full ring).
+#. Every router of the row and column rings of every tile to be corrected
+   disables its ports in those rings. Flits held in the inputs of those ports
+   are discarded, flits arriving at them are dropped (``DEAD_CHANNEL``), and
+   flits in other inputs that wait for those outputs are removed
+   (``DISABLED_BRANCH``). The ports stay disabled longer than the delay of
+   their links.
+#. Software writes the corrected ``POSITION`` and ``SIZE``. Every torus port of
+   a tile being corrected is disabled, so lock A allows the writes.
+#. The ports are enabled again on both sides of every link. The dateline
+   outputs give each ring exactly one critical bubble again.
+#. The cores resume with step t+1.
+
+A ring in which every tile meets the rule never circles a flit, so every ring
+that can hold a circling flit contains a tile that is corrected. Remote reads
+that were dropped or removed end with ``timeout`` or were aborted in step 1,
+and software repeats the writes that it cannot confirm with a fencing read.
 
 Conflicts
 ---------

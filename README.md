@@ -248,16 +248,18 @@ the suite, and `make ci` lists it without counting it.
   order of its events. The handback livelock depends on the cycle in which
   the room reaches the input stage, which the message-level model does not
   follow, so the model could not have found it.
-- Management flits get their next hop without a U-turn check, and the output
-  stages never grant a U-turn, so a neighbour with an inconsistent `SIZE`
-  could hold an input's VC2 head for ever. This was found by reading, and no
-  test runs it.
-- A management flit can circle a ring for ever when the tiles of that ring
-  disagree on `SIZE` or `POSITION` so that each sends it straight on (every
-  tile of a row of 4 holding a width of 8, for example). A flit has no room
-  for a hop count, so no hop check sees this. The specification makes
-  consistent registers a rule for software and says how a port disable
-  removes such a flit. No test runs it.
+- The route stage drops a management flit whose next hop is a U-turn or a
+  turn from y into x (design review S13), but it cannot see every fault of
+  inconsistent `SIZE` or `POSITION` registers. A management flit can circle a
+  ring for ever when every tile of the ring sends it straight on (every tile
+  of a row of 4 holding a width of 8, for example), because a flit has no room
+  for a hop count. Enough circling flits fill the ring's VC2, and a full y
+  ring also stops the x rings whose flits wait to turn into it, so remote
+  access stops between tiles whose own registers are correct. A tile with a
+  wrong coordinate can also execute a flit meant for another tile and answer
+  a read with a matching tag. Only the register rule of the specification
+  prevents both, and its correction procedure removes circling flits. No test
+  runs a circling or misdelivered flit.
 - The flush pipeline model `flush_pipe` has one nomination per input, where the
   allocator has one per slot memory bank. It therefore does not check the
   second bank's nomination, the bank order, two departures from one input in a

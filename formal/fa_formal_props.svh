@@ -287,16 +287,17 @@
           assert property ((`FA_PORT(P).pend_q[s] != '0) == `FA_PORT(P).routed_q[s]);
         end
 
-        // A management flit has one branch, and a spike never turns back
+        // A management flit has one branch, and no flit turns back
         for (int s = Vc2Base; s < NumSlots; s++) begin
           assert property ((`FA_PORT(P).pend_q[s] & (`FA_PORT(P).pend_q[s] - 1'b1)) == '0);
         end
         if (P != PortLocal) begin
-          for (int s = 0; s < Vc2Base; s++) assert property (!`FA_PORT(P).pend_q[s][P]);
+          for (int s = 0; s < NumSlots; s++) assert property (!`FA_PORT(P).pend_q[s][P]);
         end
         if (`FA_ROUTE(P).fixed_free_q) begin
           assert property (`FA_ROUTE(P).token_q || `FA_ROUTE(P).bad_type_q ||
-                           `FA_ROUTE(P).dead_q || `FA_ROUTE(P).undeliverable_q);
+                           `FA_ROUTE(P).dead_q || `FA_ROUTE(P).undeliverable_q ||
+                           `FA_ROUTE(P).mgmt_turn_q);
         end
         if (`FA_ROUTE(P).lookup_q) begin
           assert property (!`FA_ROUTE(P).fixed_free_q && (`FA_ROUTE(P).fixed_branch_q == '0));

@@ -266,6 +266,13 @@ package fa_pkg;
     mgmt_continues = (in_port != PortWidth'(PortLocal)) && (out_port == opposite_port(in_port));
   endfunction
 
+  // Management hops that break the turn rules: a U-turn, or y into x
+  function automatic logic mgmt_turn_fault(input logic [PortWidth-1:0] in_port,
+                                           input logic [PortWidth-1:0] out_port);
+    mgmt_turn_fault = (in_port != PortWidth'(PortLocal)) &&
+        ((out_port == in_port) || (is_y_port(in_port) && is_x_port(out_port)));
+  endfunction
+
   function automatic logic is_response(input logic [FlitWidth-1:0] flit);
     is_response = flit[FlitWidth-1];
   endfunction

@@ -30,6 +30,14 @@ module fa_route_unit
   localparam logic [PortWidth-1:0] LocalPort = PortWidth'(PortLocal);
   localparam bit FromTorus = (PortId != PortLocal);
 
+  function automatic logic [NumPorts-1:0] mgmt_allowed_hops();
+    for (int unsigned out = 0; out < NumPorts; out++) begin
+      mgmt_allowed_hops[out] = !mgmt_turn_fault(InPort, PortWidth'(out));
+    end
+  endfunction
+
+  localparam logic [NumPorts-1:0] MgmtAllowed = mgmt_allowed_hops();
+
   function automatic logic port_enabled(input logic [NumTorus-1:0] port_en,
                                         input logic [PortWidth-1:0] port);
     if (port == LocalPort) begin
@@ -59,6 +67,7 @@ module fa_route_unit
   logic        [ NumTorus-1:0] out_vc1;
 
   mgmt_route_t                 hop;
+  logic                        mgmt_turn;
   logic                        deliver;
   logic        [ NumPorts-1:0] mgmt_branch;
 
@@ -81,6 +90,7 @@ module fa_route_unit
   logic                        dead_q;
   logic                        bad_type_q;
   logic                        undeliverable_q;
+  logic                        mgmt_turn_q;
 
   logic        [ NumPorts-1:0] spike_branch_mask;
   logic                        no_branch;
@@ -118,7 +128,8 @@ module fa_route_unit
 
   // Management next hop
   assign hop = mgmt_route(cfg, mgmt.dest_x, mgmt.dest_y);
-  assign deliver = hop.in_torus && port_enabled(cfg.port_en, hop.port);
+  assign mgmt_turn = hop.in_torus && !MgmtAllowed[hop.port];
+  assign deliver = hop.in_torus && MgmtAllowed[hop.port] && port_enabled(cfg.port_en, hop.port);
   assign mgmt_branch = deliver ? (NumPorts'(1) << hop.port) : '0;
 
   // Take and lookup
@@ -155,6 +166,7 @@ module fa_route_unit
       dead_q          <= 1'b0;
       bad_type_q      <= 1'b0;
       undeliverable_q <= 1'b0;
+      mgmt_turn_q     <= 1'b0;
     end else begin
       take_q          <= route.rq_take;
       slot_q          <= route.rq_slot;
@@ -170,7 +182,8 @@ module fa_route_unit
       parity_q        <= spike.parity;
       dead_q          <= route.rq_take && dead;
       bad_type_q      <= route.rq_take && bad_type;
-      undeliverable_q <= route.rq_take && is_mgmt && !deliver;
+      undeliverable_q <= route.rq_take && is_mgmt && !deliver && !mgmt_turn;
+      mgmt_turn_q     <= route.rq_take && is_mgmt && mgmt_turn;
     end
   end
 
@@ -191,7 +204,7 @@ module fa_route_unit
   // Error counts
   always_comb begin
     err                    = '0;
-    err[ErrTurn]           = ErrIncWidth'($countones(entry & turn_q));
+    err[ErrTurn]           = ErrIncWidth'($countones({entry & turn_q, mgmt_turn_q}));
     err[ErrDisabledBranch] = ErrIncWidth'($countones(entry & blocked_q));
     err[ErrNoBranch]       = ErrIncWidth'(no_branch);
     err[ErrBadType]        = ErrIncWidth'(bad_type_q);

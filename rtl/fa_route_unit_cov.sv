@@ -1,4 +1,5 @@
-// Cover points of the route stage: multicast fan-out and table writes against lookups
+// Cover points of the route stage: multicast fan-out, table writes against
+// lookups and management turn drops
 
 module fa_route_unit_cov
   import fa_pkg::*;
@@ -8,6 +9,7 @@ module fa_route_unit_cov
     input logic                      res_valid,
     input logic                      res_free,
     input logic [      NumPorts-1:0] res_branch,
+    input logic                      mgmt_turn_drop,
     input logic                      spike_offered,
     input logic [TableWordWidth-1:0] word,
     input logic                      table_req_valid,
@@ -45,6 +47,7 @@ module fa_route_unit_cov
   `FA_COVER(c_fanout_4, fanout[4])
   `FA_COVER(c_fanout_5, fanout[5])
   `FA_COVER(c_table_write_meets_lookup, write_meets_lookup)
+  `FA_COVER(c_mgmt_turn_drop, res_valid && res_free && mgmt_turn_drop)
 
   `undef FA_COVER
 
@@ -56,6 +59,7 @@ bind fa_route_unit fa_route_unit_cov u_route_unit_cov (
     .res_valid      (route.res_valid),
     .res_free       (route.res_free),
     .res_branch     (route.res_branch),
+    .mgmt_turn_drop (mgmt_turn_q),
     .spike_offered  (route.rq_valid && is_spike),
     .word           (spike.tree[fa_pkg::TreeWidth-1:fa_pkg::TreeWidth-fa_pkg::TableWordWidth]),
     .table_req_valid(table_port.req_valid),

@@ -225,6 +225,12 @@ module tb_route_unit;
     return 1'b0;
   endfunction
 
+  // A management hop from a torus input may not turn back or go from y into x
+  function automatic bit mgmt_turn(int in_port, int out_port);
+    if (in_port == PortLocal) return 1'b0;
+    return out_port == in_port || (y_port(in_port) && x_port(out_port));
+  endfunction
+
   function automatic expect_t route_expect(int port, int slot, logic [FlitWidth-1:0] flit);
     expect_t result;
     int      pool;
@@ -294,7 +300,9 @@ module tb_route_unit;
             if (distance != 0) next = (2 * distance <= height()) ? PortNorth : PortSouth;
             else next = PortLocal;
           end
-          if (next < NumTorus && !cfg.port_en[next]) begin
+          if (mgmt_turn(port, next)) begin
+            result.errors[ErrTurn]++;
+          end else if (next < NumTorus && !cfg.port_en[next]) begin
             result.errors[ErrUndeliverable]++;
           end else begin
             result.free         = 1'b0;
@@ -662,6 +670,7 @@ module tb_route_unit;
         end
       end
       for (int o = 0; o < NumPorts; o++) begin
+        if (mgmt_turn(p, o)) continue;
         if (mgmt_hits[p][o] == 0) begin
           $display("no management flit from port %0d to output %0d", p, o);
           missing++;
@@ -739,6 +748,167 @@ module tb_route_unit;
       fail($sformatf("%0d flits offered, %0d taken, %0d results", offered, taken, results));
   endtask
 
+  // Management hops against the turn rules
+  typedef enum {
+    HopRouted,
+    HopTurn,
+    HopUndeliverable
+  } hop_outcome_e;
+
+  int case_count[3];
+
+  task automatic set_config(int w, int h, int x, int y, logic [NumTorus-1:0] port_en);
+    cfg_t next;
+    next              = '0;
+    next.width_m1     = 8'(w - 1);
+    next.height_m1    = 8'(h - 1);
+    next.my_x         = 8'(x);
+    next.my_y         = 8'(y);
+    next.port_en      = port_en;
+    next.enable       = 1'b1;
+    next.init_credits = {4{4'd8}};
+    cfg_next          = next;
+    repeat (4) next_cycle();
+  endtask
+
+  // One flit on one input, then its error counts and branch against the outcome
+  task automatic mgmt_case(int port, int dest_x, int dest_y, hop_outcome_e outcome, int hop,
+                           string label);
+    logic [FlitWidth-1:0] flit;
+    expect_t model;
+    int turn_before;
+    int undeliverable_before;
+    int routed_before;
+    int hits_before;
+    int slot;
+    flit        = {rand32(), rand32()};
+    flit[63:61] = 3'(2 + below(6));
+    flit[60:53] = 8'(dest_x);
+    flit[52:45] = 8'(dest_y);
+
+    // The reference model must agree with the case as built
+    slot  = 2 * SlotsPerVc;
+    model = route_expect(port, slot, flit);
+    if ((outcome == HopRouted) != !model.free ||
+        model.errors[ErrTurn] != int'(outcome == HopTurn) ||
+        model.errors[ErrUndeliverable] != int'(outcome == HopUndeliverable) ||
+        (outcome == HopRouted && model.branch != NumPorts'(1) << hop)) begin
+      fail($sformatf("model disagrees with case %s on input %0d", label, port));
+      return;
+    end
+
+    turn_before          = err_seen[ErrTurn];
+    undeliverable_before = err_seen[ErrUndeliverable];
+    routed_before        = mgmt_routed;
+    hits_before          = (outcome == HopRouted) ? mgmt_hits[port][hop] : 0;
+    offer(port, 2, flit);
+    drain();
+    if (finished) return;
+
+    if (err_seen[ErrTurn] - turn_before != int'(outcome == HopTurn) ||
+        err_seen[ErrUndeliverable] - undeliverable_before != int'(outcome == HopUndeliverable) ||
+        mgmt_routed - routed_before != int'(outcome == HopRouted) ||
+        (outcome == HopRouted && mgmt_hits[port][hop] - hits_before != 1)) begin
+      fail($sformatf("%s on input %0d toward %0d: turn %0d, undeliverable %0d, routed %0d",
+                     label, port, hop, err_seen[ErrTurn] - turn_before,
+                     err_seen[ErrUndeliverable] - undeliverable_before,
+                     mgmt_routed - routed_before));
+      return;
+    end
+    case_count[outcome]++;
+  endtask
+
+  // Destination whose next hop from (x, y) is the given port
+  task automatic hop_destination(int hop, int w, int h, int x, int y, output int dest_x,
+                                 output int dest_y);
+    dest_x = x;
+    dest_y = below(h);
+    case (hop)
+      PortEast: dest_x = (x + 1 + below(w / 2)) % w;
+      PortWest: dest_x = (x + w / 2 + 1 + below(w - w / 2 - 1)) % w;
+      PortNorth: dest_y = (y + 1 + below(h / 2)) % h;
+      PortSouth: dest_y = (y + h / 2 + 1 + below(h - h / 2 - 1)) % h;
+      default: dest_y = y;
+    endcase
+  endtask
+
+  task automatic test_mgmt_turns();
+    int sizes[6] = '{3, 4, 7, 8, 16, 256};
+    int w;
+    int h;
+    int x;
+    int y;
+    int dest_x;
+    int dest_y;
+    hop_outcome_e outcome;
+    logic [NumTorus-1:0] enables;
+    for (int k = 0; k < 3; k++) case_count[k] = 0;
+
+    // Every input toward every hop, with the hop's port enabled and disabled
+    for (int round = 0; round < 12; round++) begin
+      w = sizes[below(6)];
+      h = sizes[below(6)];
+      x = (round % 3 == 0) ? w - 1 : (round % 3 == 1) ? 0 : below(w);
+      y = (round % 4 == 0) ? h - 1 : (round % 4 == 1) ? 0 : below(h);
+      for (int closed = 0; closed < 2; closed++) begin
+        for (int hop = 0; hop < NumPorts; hop++) begin
+          if (closed == 1 && hop == PortLocal) continue;
+          enables = '1;
+          if (closed == 1) enables[hop] = 1'b0;
+          set_config(w, h, x, y, enables);
+          for (int port = 0; port < NumPorts; port++) begin
+            // A disabled input takes no flits
+            if (port != PortLocal && !enables[port]) continue;
+            if (port != PortLocal && hop == port) outcome = HopTurn;
+            else if ((port == PortNorth || port == PortSouth) &&
+                     (hop == PortEast || hop == PortWest))
+              outcome = HopTurn;
+            else if (hop != PortLocal && !enables[hop]) outcome = HopUndeliverable;
+            else outcome = HopRouted;
+            repeat (2) begin
+              hop_destination(hop, w, h, x, y, dest_x, dest_y);
+              mgmt_case(port, dest_x, dest_y, outcome, hop, "hop");
+              if (finished) return;
+            end
+          end
+        end
+      end
+    end
+
+    // A destination outside the torus is undeliverable before any turn check.
+    // At x = 7 of a row of 8, x = 9 would go east, a U-turn on the east input.
+    set_config(8, 4, 7, 1, 4'b1111);
+    mgmt_case(PortEast, 9, 2, HopUndeliverable, PortEast, "outside, east U-turn");
+    mgmt_case(PortNorth, 9, 2, HopUndeliverable, PortEast, "outside, y into x");
+    mgmt_case(PortWest, 9, 2, HopUndeliverable, PortEast, "outside, straight");
+    mgmt_case(PortLocal, 9, 2, HopUndeliverable, PortEast, "outside, from local");
+    mgmt_case(PortSouth, 7, 5, HopUndeliverable, PortSouth, "outside in y, U-turn");
+    for (int port = 0; port < NumPorts; port++) begin
+      mgmt_case(port, 8 + below(248), below(4), HopUndeliverable, PortLocal, "outside in x");
+      mgmt_case(port, below(8), 4 + below(252), HopUndeliverable, PortLocal, "outside in y");
+      if (finished) return;
+    end
+
+    // A turn from y into x toward a disabled x port counts as a turn only
+    set_config(8, 4, 3, 1, 4'b1100);
+    mgmt_case(PortNorth, 4, 0, HopTurn, PortEast, "y into disabled x");
+    mgmt_case(PortSouth, 1, 3, HopTurn, PortWest, "y into disabled x");
+    mgmt_case(PortLocal, 4, 0, HopUndeliverable, PortEast, "local into disabled x");
+    mgmt_case(PortNorth, 3, 0, HopRouted, PortSouth, "y straight");
+    if (finished) return;
+
+    $display("cases: routed %0d, turn %0d, undeliverable %0d; errors: turn %0d, undeliverable %0d",
+             case_count[HopRouted], case_count[HopTurn], case_count[HopUndeliverable],
+             err_seen[ErrTurn], err_seen[ErrUndeliverable]);
+    if (err_seen[ErrTurn] != case_count[HopTurn] ||
+        err_seen[ErrUndeliverable] != case_count[HopUndeliverable] ||
+        mgmt_routed != case_count[HopRouted] || results != offered)
+      fail("error totals differ from the cases");
+    else if (case_count[HopTurn] == 0 || case_count[HopUndeliverable] == 0 ||
+             case_count[HopRouted] == 0)
+      fail("a case kind was never run");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "rules";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -792,6 +962,7 @@ module tb_route_unit;
       "rules":         test_rules();
       "table_rmw":     test_table_rmw();
       "arrival_order": test_arrival_order();
+      "mgmt_turns":    test_mgmt_turns();
       default:         fail("unknown test");
     endcase
     if (!finished) pass();

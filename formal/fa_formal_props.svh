@@ -73,7 +73,8 @@
     assign trk_res_vc1[k]     = `FA_SLICE(P).route.res_vc1;
     assign trk_legal_drop[k]  = u_router.flush_src[P].tok_valid ||
         (route_err[ErrNoBranch] != '0) || (route_err[ErrBadType] != '0) ||
-        (route_err[ErrDeadChannel] != '0) || (route_err[ErrUndeliverable] != '0);
+        (route_err[ErrDeadChannel] != '0) || (route_err[ErrUndeliverable] != '0) ||
+        ((res_slot[k] >= SlotWidth'(Vc2Base)) && (route_err[ErrTurn] != '0));
 
     // Departures of the tracked slot, from either bank's nomination of last cycle
     for (genvar b = 0; b < NumBanks; b++) begin : g_dep

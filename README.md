@@ -41,7 +41,8 @@ Its `ID` register reads `0x46410181`.
   credit count from 1 to 8.
 - Route table of 4,096 five-bit output masks per input, in one
   `fakeram7_2048x39` macro each, writable per entry at any time.
-- Turn, U-turn, dateline and disabled-port checks with per-branch counting.
+- Turn, U-turn, dateline and disabled-port checks with per-branch counting,
+  and U-turn and Y-to-X checks on the next hop of every management flit.
 - Multicast allocation over two cycles. Each input keeps its flits in two
   `fakeregfile_64x64` slot memory banks and nominates up to two slots per
   cycle toward disjoint outputs. Each output grants one nomination by round

@@ -314,13 +314,18 @@ are ``bench.test`` as listed in ``dv/tests.list``.
        east, so a literal build could count it as ``TURN``. The architecture
        now qualifies the turn drop with the destination being inside the
        torus and counts a turn toward a disabled port as ``TURN`` only.
-     - ``torus.mgmt_bad_turn`` and ``route_unit.mgmt_turns``, which are being
-       added. The torus test gives one tile an inconsistent size or
-       coordinate, routes remote reads and writes through it from several
-       tiles, checks the error counts and the requesters' timeouts, and then
-       checks that remote access between every other pair still works. The
-       route unit test offers management flits whose next hop is a U-turn or
-       a turn from y into x on every torus input. No test runs a circling flit.
+     - ``route_unit.mgmt_turns`` offers management flits from every input
+       toward every next hop, with that hop's port enabled and disabled, in
+       random torus sizes and positions, and checks each flit's branch and
+       its ``TURN`` and ``UNDELIVERABLE`` counts. It also runs the order
+       cases: destinations outside the torus whose hop would be a U-turn or
+       a turn from y into x, and a turn from y into a disabled x port.
+       ``route_unit.rules`` applies the same rules in its reference model.
+       Both fail against the route unit without the check. The route unit
+       checker asserts the drop, the count and that no VC2 branch turns, and
+       the formal loss proof accepts the turn drop as a counted free. No
+       test runs a circling or misdelivered flit, and ``torus.mgmt_bad_turn``
+       is not yet in the test list.
 
 Review of the two-stage allocation
 ----------------------------------

@@ -5,7 +5,7 @@ The router plan was reviewed before design work by reviewers who had no part
 in it and worked from the requirements and the plan alone. They worked
 concrete cases through it and reported faults they could show. A second
 review of the plan added five more cases, and our own review of the
-specification while writing the flush rules found one more. Rows S8 to S12
+specification while writing the flush rules found one more. Rows S8 to S13
 were added during design and verification. Each row gives the failing case,
 its severity, what was changed, and the test or run that covers it. Test names
 are ``bench.test`` as listed in ``dv/tests.list``.
@@ -267,6 +267,65 @@ are ``bench.test`` as listed in ``dv/tests.list``.
        timeouts, held tags and the table words left by the writes must be as
        predicted, and after the rejoin every remote access must complete. VC2
        credits are not checked for all being out at once.
+   * - S13
+     - Found by reading the route unit, and not run by any test. A management
+       flit's next hop was not checked against the turn rules. In an 8 by 2
+       torus where tile (7,0) holds a width of 16 in ``SIZE``, a read from
+       (5,0) or (6,0) to (1,0) goes east and reaches the west input of (7,0),
+       which works out dx = 10 of 16 and gives it the west output as its next
+       hop. An output stage never grants its own input, so the read stays at
+       the head of that input's VC2 for ever. Every later management flit that
+       arrives there waits behind it, the east VC2 credits of (6,0) run out,
+       and eastbound management flits back up along row 0. A tile with a
+       wrong x in ``POSITION`` turns a flit from its column ring into its row
+       ring, which breaks the X-then-Y order between rings.
+     - Deadlock
+     - The route unit drops a management flit whose next hop is a U-turn or
+       a turn from y into x, counts it as ``TURN`` and frees its slot, and the
+       requester sees its read time out. ``TURN`` was chosen because the hop
+       breaks the turn rules, while ``UNDELIVERABLE`` stays for a destination
+       or port that the tile's own registers rule out. A flit that circles a
+       ring straight on, which inconsistent registers can also cause, passes
+       every hop check, and a tile with a wrong coordinate can take a flit
+       meant for its neighbour, execute it and answer a read with the read's
+       tag. No hardware detects either. The specification therefore makes
+       consistent ``SIZE`` and ``POSITION`` a rule for software and gives a
+       procedure that corrects them and removes such flits.
+
+       An independent review of the first text of this change found five
+       faults, fixed in the specification before the RTL was built. The
+       correction procedure disabled only the ports of the corrected tile. In
+       a 4 by 4 torus with ``CREDITS`` of 1, three writes (1,3) to (1,0), (1,2)
+       to (1,3) and (1,1) to (1,2) hand the mark of column 1's north ring to
+       (1,0), so disabling (1,0) cleared it and enabling gave none back, and
+       four writes (1,y) to (1,y+2) then stopped VC2. The correction now
+       stops the cores after a common release and disables the rings of the
+       tile at every router, as for the reset of one router, so each ring gets
+       one mark back from its dateline output. The register rule did not
+       forbid a skewed numbering (a 4 by 2 torus with row 1 numbered 1, 2, 3,
+       0 drops a write from (0,0) to (1,1) as a turn), and now states the same
+       y along a row, the same x along a column and the step of one. The text
+       claimed the turn rules catch every inconsistent tile, but a wrong x can
+       deliver a flit to the wrong tile unseen, which is now stated. It also
+       left out that a full circling y ring stops the x rings that turn into
+       it, so remote access stops between tiles whose registers are correct.
+       Finally, a destination outside the torus still gets a port from the
+       next-hop function, which at x = 7 of a row of 8 for x = 9 is a U-turn
+       east, so a literal build could count it as ``TURN``. The architecture
+       now qualifies the turn drop with the destination being inside the
+       torus and counts a turn toward a disabled port as ``TURN`` only.
+     - ``route_unit.mgmt_turns`` offers management flits from every input
+       toward every next hop, with that hop's port enabled and disabled, in
+       random torus sizes and positions, and checks each flit's branch and
+       its ``TURN`` and ``UNDELIVERABLE`` counts. It also runs the order
+       cases: destinations outside the torus whose hop would be a U-turn or
+       a turn from y into x, and a turn from y into a disabled x port.
+       ``route_unit.rules`` applies the same rules in its reference model.
+       Both fail against the route unit without the check. The route unit
+       checker asserts the drop, the count and that no VC2 branch turns, and
+       the formal loss proof accepts the turn drop as a counted free. No
+       test runs a circling or misdelivered flit, and ``torus.mgmt_bad_turn``
+       is not yet in the test list.
 
 Review of the two-stage allocation
 ----------------------------------

@@ -120,6 +120,13 @@ test:
 	  > $(BUILD)/logs/prebuild.log 2>&1
 	@dv/run_tests.sh dv/tests.list $(BUILD) $(RESULTS) $(JOBS)
 
+# Tests too slow for every landing, on the same benches (outside CI)
+.PHONY: test-long
+test-long:
+	@mkdir -p $(BUILD)/logs $(BUILD)/coverage/tests
+	@rm -f $(BUILD)/results-long.txt
+	@dv/run_tests.sh dv/tests-long.list $(BUILD) $(BUILD)/results-long.txt $(JOBS)
+
 # Coverage of the test list run above, against the targets and the cover points
 COVER_BENCHES := router
 coverage: test

@@ -42,6 +42,7 @@
     int max_outstanding[MaxTiles][4][2];
     int window_outstanding[MaxTiles][4][2];
     longint last_activity = 0;
+    longint last_spike_activity = 0;
 
     // The reset router, as the fabric sees it and as the predictions assume
     int victim = -1;
@@ -170,6 +171,7 @@
         for (int p = 0; p < NumTorus; p++) begin
           if (out_valid[t][p]) begin
             last_activity = cycle;
+            if (out_vc[t][p] < 2) last_spike_activity = cycle;
             if (port_off(t, p) && !(t == victim && cycle == victim_reset_edge))
               fail(env.link_name(t, p), "flit sent by a disabled or reset port");
             if (t == victim && cycle == victim_reset_edge) sent_at_reset_edge++;
@@ -179,6 +181,7 @@
           end
           if (in_credit[t][p] != 0) begin
             last_activity = cycle;
+            if (in_credit[t][p][1:0] != 0) last_spike_activity = cycle;
             if (port_off(t, p) && !(t == victim && cycle == victim_reset_edge))
               fail(where(t), $sformatf("credit 0x%0h returned by the disabled %s input",
                                        in_credit[t][p], port_name(p)));
@@ -187,6 +190,7 @@
           end
           if (out_credit[t][p] != 0) begin
             last_activity = cycle;
+            if (out_credit[t][p][1:0] != 0) last_spike_activity = cycle;
             credits_on_wire[t][p] -= $countones(out_credit[t][p]);
             if (t == victim && !victim_in_reset && port_mask[t] == 0) credits_ignored++;
           end
@@ -197,6 +201,7 @@
         for (int p = 0; p < NumTorus; p++) begin
           if (link_valid[t][p]) begin
             last_activity = cycle;
+            if (link_vc[t][p] < 2) last_spike_activity = cycle;
             if (link_vc[t][p] < 2 && ftype(link_flit[t][p]) == TypeSpike)
               arrive(t, p, int'(link_vc[t][p]), link_flit[t][p]);
             else if (vc2_on && link_vc[t][p] == 2) vc2_arrive(t, p, link_flit[t][p]);
@@ -215,7 +220,10 @@
 
     function void observe_local(int tile, bit inj_fire, flit_t inj_data, bit ej_fire,
                                 flit_t ej_data);
-      if (inj_fire || ej_fire) last_activity = cycle;
+      if (inj_fire || ej_fire) begin
+        last_activity = cycle;
+        last_spike_activity = cycle;
+      end
       if (inj_fire && ftype(inj_data) == TypeSpike && fparity(inj_data) == tokens_taken[tile] % 2)
       begin
         flit_t stamped = with_source(inj_data, env.tile_x(tile), env.tile_y(tile));
@@ -613,7 +621,7 @@
     task hold_colour(int colour, int cycles);
       foreach (tiles[i])
         if ((env.tile_x(tiles[i]) + env.tile_y(tiles[i])) % 2 == colour) knob_stall[tiles[i]] = 1;
-      repeat (cycles) @(negedge clk);
+      hold_until_full(cycles);
       foreach (tiles[i]) knob_stall[tiles[i]] = 0;
     endtask
 
@@ -628,9 +636,39 @@
       foreach (tiles[i])
         if ((env.tile_x(tiles[i]) - env.tile_y(tiles[i]) + side) % side == shift)
           knob_stall[tiles[i]] = 1;
-      repeat (cycles) @(negedge clk);
+      hold_until_full(cycles);
       foreach (tiles[i]) knob_stall[tiles[i]] = 0;
     endtask
+
+    // A hold ends early once every link VC that check_full_credits counts has
+    // had all its credits out in this step, or once the spike VCs have stood
+    // still for two of the longest credit loops after moving in the hold.
+    // Nothing changes on them then until the held tiles eject again, so a
+    // longer hold adds nothing to that check. Otherwise it lasts the given cycles.
+    int held_cycles = 0;
+    int still_cycles = 0;
+
+    task hold_until_full(int cycles);
+      longint start = cycle;
+      held_cycles = 0;
+      while (held_cycles < cycles && !all_credits_used() &&
+             !(last_spike_activity > start && cycle - last_spike_activity >= still_cycles)) begin
+        @(negedge clk);
+        held_cycles++;
+      end
+    endtask
+
+    function bit all_credits_used();
+      foreach (tiles[i])
+        for (int p = 0; p < NumTorus; p++) begin
+          if (!port_mask[tiles[i]][p]) continue;
+          for (int v = 0; v < 2; v++)
+            if (!(v == 0 && link_dateline[tiles[i]][p]) &&
+                max_outstanding[tiles[i]][p][v] != link_credits[tiles[i]][p])
+              return 0;
+        end
+      return 1;
+    endfunction
 
     function void clear_maxima(bit window);
       foreach (tiles[i])
@@ -665,7 +703,11 @@
           end
         end
       end
-      $display("%s: %0d of %0d link VCs used all their credits at once", what, full, checked);
+      if (window)
+        $display("%s: %0d of %0d link VCs used all their credits at once", what, full, checked);
+      else
+        $display("%s: %0d of %0d link VCs used all their credits at once, held %0d cycles", what,
+                 full, checked, held_cycles);
     endfunction
 
     // A kind of management flit named in waive (bit 0 requests for the victim,
@@ -680,6 +722,7 @@
       int rings[$];
       int kinds[4];
       int held_there = 0;
+      int later_spikes;
       env.prepare_run(run_width, run_height);
       watchdog_cycles = cycle + 400000;
       victim = env.tile_of(victim_x, victim_y);
@@ -756,15 +799,24 @@
       // for the victim met only outside the spike traffic of 20 per tree in
       // one run, so the small tori get four times as many.
       ring_spikes(step_reset, !vc2_on ? 10 : tiles.size() <= 4 ? 80 : 20);
+      // With management traffic every ring through the victim is paced by its
+      // one-credit outputs on long wires, so the steps after the reset carry
+      // three ring spikes per tree instead of six to keep the run short
+      later_spikes = vc2_on ? 3 : 6;
       for (int step = step_reset + 1; step <= last_step; step++) begin
         env.random_spikes(step, 1, 3, 0);
-        ring_spikes(step, 6);
+        ring_spikes(step, later_spikes);
       end
 
       foreach (tiles[i]) begin
         knob_gap[tiles[i]] = 0;
         knob_ready[tiles[i]] = 50;
       end
+      still_cycles = 0;
+      foreach (tiles[i])
+        for (int p = 0; p < NumTorus; p++)
+          if (2 * (link_flit_delay[tiles[i]][p] + link_credit_delay[tiles[i]][p] + 5) > still_cycles)
+            still_cycles = 2 * (link_flit_delay[tiles[i]][p] + link_credit_delay[tiles[i]][p] + 5);
       env.bring_up();
       flight_on = 1;
       if (vc2_on) begin
@@ -871,8 +923,8 @@
       rings_disabled();
       foreach (rings[i]) env.apb_write(rings[i], RegPortEnable, 32'(rejoin_mask[rings[i]]));
       env.wait_apb();
-      $display("%s: ring ports disabled on %0d tiles: %0d copies discarded, %0d waiting branches removed",
-               name, rings.size(), discarded_copies, removed_branches);
+      $display("%s: ring ports disabled on %0d tiles in cycle %0d: %0d copies discarded, %0d waiting branches removed",
+               name, rings.size(), cycle, discarded_copies, removed_branches);
 
       // Every other tile now releases step 2 with the spikes the model still expects
       foreach (tiles[i])
@@ -931,6 +983,7 @@
         fa_ref_set_port_enable(env.tile_x(tiles[i]), env.tile_y(tiles[i]), port_mask[tiles[i]]);
       env.apb_write(victim, RegCtrl, 1);
       env.wait_apb();
+      $display("%s: %s enabled again in cycle %0d", name, where(victim), cycle);
       delivery_cache.delete();
       releases_seen[victim] = step_reset + 1;
       tokens_taken[victim] = step_reset + 1;
@@ -941,7 +994,8 @@
       // its outputs that are not dateline links.
       for (int step = step_reset + 1; step <= last_step; step++)
         foreach (tree_users[victim][j])
-          if (tree_users[victim][j] >= 32) env.add_spikes(victim, step, tree_users[victim][j], 6);
+          if (tree_users[victim][j] >= 32)
+            env.add_spikes(victim, step, tree_users[victim][j], later_spikes);
 
       // Remote accesses from every tile again, the victim's words known anew
       if (vc2_on) begin

@@ -93,11 +93,26 @@ The bench builds took about 22 minutes, the tests 15, `make formal` 3 and
 machine and has not been measured on a quiet one, and the two-core time of
 this tree has not been measured (see known issues).
 
+The tests that take too long for every landing are kept in
+`dv/tests-long.list`, which `make test-long` runs on the same benches outside
+CI, with its results in `build/results-long.txt`. Every test in the long list
+also runs with seed 1 in `dv/tests.list`.
+
+| Long test | Seed | Why it is not run at every landing |
+|---|---|---|
+| `torus.reset_in_flight` | 3 | Second seed of the 4x4 reset-in-flight test, 132 s of CPU time (11,113 cycles) |
+| `torus.reset_in_flight_vc2` | 3 | Second seed of its VC2 variant, 239 s of CPU time (22,737 cycles) |
+
+The long list last passed in full on 21 December 2026 with `make test-long`
+on commit 6170d65. The CPU times above are from that run, on the loaded
+machine described in the known issues.
+
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build with its checkers |
 | `make elab` | Yosys elaboration of the whole router: no latch, loop, undriven or multiply driven net |
 | `make test` | Reference model self-test, unit and top-level testbenches, every test from a random initial state seeded from its name |
+| `make test-long` | The tests of `dv/tests-long.list`, too slow for every landing, on the same benches (outside CI) |
 | `make coverage` | `make test` with the single-router and unit benches built for coverage, then line, branch and cover point figures from that run |
 | `make formal` | SymbiYosys proofs on the reduced three-port router, one line per property, and the harness's reachability covers |
 | `make mutants` | Each row of the mutation table on its own copy of the tree, against its test or eqy proof. A row's bench is rebuilt from the objects of the test bench, recompiling only the generated files that its fault changes |
@@ -300,7 +315,12 @@ the suite, and `make ci` lists it without counting it.
   the tiles upstream of it keep sending. The check covers every step after
   the rejoin. One diagonal step does not fill every link it holds (the log
   lists the VCs each step left short), so the check relies on the steps
-  together, and VC2 is idle in the diagonal steps.
+  together, and VC2 is idle in the diagonal steps. A hold lasts at most 600
+  cycles and ends early once every link VC has had all its credits out in
+  that step, or once the spike VCs have stood still for two of the longest
+  credit loops after moving in the hold. The VC2 variants carry three ring
+  spikes per tree in the steps after the reset instead of six, so those steps
+  load the links less than in the spike-only tests.
 - The VC2 variants of the reset-in-flight tests give the victim's links
   longer wires and other credits than the spike-only tests, and run the
   remote accesses before the reset in waves, so that requests and responses
@@ -333,10 +353,35 @@ the suite, and `make ci` lists it without counting it.
   while other rows built beside them.
 - `make ci` has not been timed on two cores on this tree. A run held to two
   cores with `taskset -c 0,1` took 73 minutes on the tree of the one-cycle
-  allocator, of which the tests took about 5 minutes. The test list of this
-  tree takes 4,678 s of test time summed over its tests (run side by side on
-  the loaded 8-core machine above), about 3,000 s of it in the reset-in-flight
-  tests, so on two cores `make ci` may run past the 100-minute aim.
+  allocator, of which the tests took about 5 minutes. Most of the test time of
+  this tree is in the reset-in-flight tests, whose simulated cycles and CPU
+  times are below. They were run by hand with the arguments of `make test`,
+  at most three side by side, on the 8-core machine while other builds and
+  layouts ran beside them (load average 20 to 30). CPU time is given because
+  the wall-clock time was two to four times longer and followed the load, so
+  times from different runs compare only roughly, and the cycles compare
+  exactly.
+
+  | Test | Seed | List | Cycles before | CPU before | Cycles now | CPU now |
+  |---|---|---|---|---|---|---|
+  | `torus.reset_in_flight` | 1 | `dv/tests.list` | 13,365 | 167 s | 10,992 | 97 s |
+  | `torus.reset_in_flight_ring2` | 1 | `dv/tests.list` | 11,696 | 101 s | 7,544 | 53 s |
+  | `torus.reset_in_flight_vc2` | 1 | `dv/tests.list` | 33,367 | 428 s | 22,840 | 264 s |
+  | `torus.reset_in_flight_vc2_ring2` | 1 | `dv/tests.list` | 35,895 | 370 s | 29,335 | 264 s |
+  | `torus.reset_in_flight` | 3 | `dv/tests-long.list` | not timed | not timed | 11,113 | 132 s |
+  | `torus.reset_in_flight_vc2` | 3 | `dv/tests-long.list` | not timed | not timed | 22,737 | 239 s |
+
+  "Before" is commit f79c72e, which had all six runs in `dv/tests.list`. The
+  other 74 tests of the list took 690 s of CPU time together, none more than
+  89 s (`mgmt.write_read_order`), so the 78 runs of `dv/tests.list` now take
+  1,367 s of CPU time summed. The VC2 variants stay above
+  the aim of about two minutes of single-core time per test. Their cycles go
+  to the search for the reset cycle (4,130 cycles in the 2x1 run of the ring
+  variant, which carries 80 ring spikes per tree in step 2), to the wait
+  after the reset for the remote reads lost in the victim, which end only by
+  the 4,000-cycle remote timeout (3,800 to 3,900 cycles in each run), and to
+  the ring spikes after the rejoin, which the victim's one-credit outputs on
+  40 to 60-cycle wires pace.
 - The input slices have not finished a layout of this tree. The entering room
   hint (design review P11) added the `out_nonmark_hint` port between the
   output and input slices and a path from the `*_in_mark_ack` pins through

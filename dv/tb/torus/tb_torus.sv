@@ -1251,6 +1251,7 @@ module tb_torus;
   end
 
 `include "tb_torus_reset.svh"
+`include "tb_torus_mgmt.svh"
 
   // Main
   initial begin
@@ -1298,6 +1299,8 @@ module tb_torus;
       "reset_in_flight_ring2": flight.run_ring2();
       "reset_in_flight_vc2": flight.run("reset_in_flight_vc2", 4, 4, 3, 0, 1);
       "reset_in_flight_vc2_ring2": flight.run_ring2(1);
+      "mgmt_bad_turn": mgmt_tests.test_mgmt_bad_turn();
+      "vc2_entry_saturated": mgmt_tests.test_vc2_entry_saturated();
       default: fail("tb_torus", $sformatf("unknown test %s", test_name));
     endcase
 

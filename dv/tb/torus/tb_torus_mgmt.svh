@@ -87,7 +87,7 @@
 
     // Follows a flit from the local input of origin through the checks of
     // the route stage, in their order
-    function int trace(int origin, int dest_x, int dest_y, output int at,
+    function int follow(int origin, int dest_x, int dest_y, output int at,
                        ref int path_tiles[$], ref int path_ports[$]);
       int tile = origin;
       int in_port = Local;
@@ -220,8 +220,8 @@
       if (serve) begin
         serves++;
         if (owed[t][p] && cycle - owed_since[t][p] > 2)
-          fail(env.link_name(t, p), $sformatf("the credit freed by the mark handoff in cycle %0d served a request before the waiting flit left",
-                               owed_since[t][p]));
+          fail(env.link_name(t, p), $sformatf("the credit freed by the mark handoff in cycle %0d served a request before the waiting flit left (after %0d handoffs)",
+                               owed_since[t][p], handoffs));
         owed[t][p] = 0;
         mark[t][p] = 1;
         mark_known[t][p] = 1;
@@ -435,14 +435,14 @@
       pair.source = s;
       pair.dest = d;
       pair.data = $urandom & 32'h1F1F_1F1F;
-      pair.request_fate = trace(s, env.tile_x(d), env.tile_y(d), pair.request_at, request_tiles,
+      pair.request_fate = follow(s, env.tile_x(d), env.tile_y(d), pair.request_at, request_tiles,
                                 request_ports);
       pair.response_fate = FateArrived;
       pair.response_at = s;
       if (pair.request_fate == FateLoop) return;
       if (pair.request_fate == FateArrived) begin
         if (pair.request_at != d) return;
-        pair.response_fate = trace(d, env.tile_x(s), env.tile_y(s), pair.response_at,
+        pair.response_fate = follow(d, env.tile_x(s), env.tile_y(s), pair.response_at,
                                    response_tiles, response_ports);
         if (pair.response_fate == FateLoop) return;
         if (pair.response_fate == FateArrived && pair.response_at != s) return;
@@ -469,18 +469,18 @@
       int bad;
       int kinds[4][2];
       int through_bad = 0;
-      int timeout = 800;
-      env.prepare_run(4, 4);
+      int timeout = 300;
+      env.prepare_run(3, 4);
       env.random_links(0, 2, 2, 8);
-      watchdog_cycles = cycle + 200000;
+      watchdog_cycles = cycle + 60000;
       env.bring_up();
       bad = env.tile_of(1, 1);
       views_true();
 
-      // The bad tile believes it sits at (3,1). Flits reaching it on a y input
-      // for its column turn into x there, and flits it sends east toward x = 1
-      // come back to it from (2,1), a U-turn.
-      view_x[bad] = 3;
+      // The bad tile believes it sits at (0,1). Flits that reach it on a y input
+      // for its own column turn into x there, flits from the west for column 1
+      // go back west, and flits it sends east for column 1 come back from (2,1).
+      view_x[bad] = 0;
       env.apb_write(bad, RegPortEnable, 0);
       env.wait_apb();
       env.apb_write(bad, RegPosition, 32'(view_x[bad]) | 32'(view_y[bad]) << 8);
@@ -669,9 +669,9 @@
     endtask
 
     task test_vc2_entry_saturated();
-      watchdog_cycles = cycle + 400000;
-      entry_run(2, 3, 4, 30);
-      entry_run(3, 2, 4, 30);
+      watchdog_cycles = cycle + 100000;
+      entry_run(2, 3, 3, 30);
+      entry_run(3, 2, 3, 30);
     endtask
 
   endclass

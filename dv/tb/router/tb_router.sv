@@ -715,6 +715,7 @@ module tb_router;
   // Tests, in a class so that each compiles as its own function
   class router_env;
     `include "tb_router_tests.svh"
+    `include "tb_router_vc2_entry.svh"
   endclass
 
   router_env env = new;

@@ -1216,6 +1216,7 @@ task automatic run_test(string name);
     "vc2_mark_contention": test_vc2_mark_contention();
     "vc2_response_queue_full": test_vc2_response_queue_full();
     "vc2_mark_handback": test_vc2_mark_handback();
+    "vc2_entry_saturated": test_vc2_entry_saturated();
     default: fail("tb", {"unknown test ", name});
   endcase
 endtask

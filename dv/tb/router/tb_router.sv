@@ -49,42 +49,7 @@ module tb_router;
   logic        pready;
   logic        pslverr;
 
-  fa_tb_router_block dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(in_valid),
-      .in_vc(in_vc),
-      .in_flit(in_flit),
-      .in_credit(in_credit),
-      .in_bubble(in_bubble),
-      .in_mark_req(in_mark_req),
-      .in_mark_ack(in_mark_ack),
-      .out_valid(out_valid),
-      .out_vc(out_vc),
-      .out_flit(out_flit),
-      .out_credit(out_credit),
-      .out_bubble(out_bubble),
-      .out_mark_req(out_mark_req),
-      .out_mark_ack(out_mark_ack),
-      .inj_tvalid(inj_tvalid),
-      .inj_tready(inj_tready),
-      .inj_tdata(inj_tdata),
-      .ej_tvalid(ej_tvalid),
-      .ej_tready(ej_tready),
-      .ej_tdata(ej_tdata),
-      .release_strobe(release_strobe),
-      .release_parity(release_parity),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .paddr(paddr),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(pprot),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr)
-  );
+  fa_tb_router_block dut (.*);
 
   fa_tb_apb #(
       .Name("apb")

@@ -140,11 +140,11 @@ run_row() {
 }
 export -f run_test copy_tree build_mutant run_row
 
-# Compiler cache for what the file times cannot save, such as the router block
-# of a hierarchical bench. The precompiled header is only cached with these
-# sloppiness settings.
+# The real tree's compiler cache, for what the file times cannot save, such
+# as the router block of a hierarchical bench. The precompiled header is only
+# cached with these sloppiness settings.
 if command -v ccache > /dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR=$build/mutants/ccache CCACHE_BASEDIR=$build/mutants \
+  export OBJCACHE=ccache CCACHE_DIR=$build/ccache CCACHE_BASEDIR=$build/mutants \
     CCACHE_SLOPPINESS=pch_defines,time_macros
 fi
 

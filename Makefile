@@ -18,14 +18,18 @@ RESULTS    := $(BUILD)/results.txt
 VCOMMON    := --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique
 VFLAGS     := --binary -j $(JOBS) $(VCOMMON) -CFLAGS -O1
 
-# Bench builds. DFG and localizing are off because they renumber the
-# generated temporaries and class members after a one-line change, which makes
-# a mutant rebuild recompile the whole bench. The code run once (constructors,
-# initial settle) is compiled at -O0, the rest at -O1. The compiler cache lets
-# the benches share the runtime objects and the mutant rows the files that
-# their fault left unchanged.
-VBENCH     := $(VCOMMON) -fno-dfg -fno-localize
-CBENCH     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# Bench builds. In the flat benches, which the mutation rows use, DFG and
+# localizing are off because they renumber the generated temporaries and class
+# members after a one-line change, which makes a mutant rebuild recompile the
+# whole bench, and the code run once (constructors, initial settle) is
+# compiled at -O0. The hierarchical benches keep the full optimization,
+# because mgmt.remote_rw and mgmt.vc2_one_credit fail when they are built with
+# the flat benches' settings. The compiler cache lets the benches share the
+# runtime objects and the mutant rows the files that their fault left
+# unchanged.
+HIER_BENCHES := torus mgmt
+VBENCH     = $(if $(filter $(1),$(HIER_BENCHES)),$(VCOMMON),$(VCOMMON) -fno-dfg -fno-localize)
+CBENCH     = OPT_FAST=-O1 OPT_SLOW=$(if $(filter $(1),$(HIER_BENCHES)),-O1,-O0) OPT_GLOBAL=-O1
 export OBJCACHE := $(if $(shell command -v ccache 2> /dev/null),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
@@ -97,14 +101,14 @@ elab:
 define BENCH_RULE
 $(BUILD)/$(1)/obj/Vtb_$(1).mk: $$(TB_$(1)) $$(COMMON_TB) $$(MODELS) $$(REF_SV) $$(REF_C) $$(shell sed -n 's/^\(rtl\/.*\)/\1/p' $(RTL_F) $(CHK_F)) $$(wildcard dv/tb/$(2)/*.sv) $$(wildcard dv/tb/$(2)/*.svh)
 	@mkdir -p $(BUILD)/$(1)
-	@start=$$$$SECONDS; $(VERILATOR) --cc --exe --main --output-groups 0 $(VBENCH) $(VEXTRA) $(if $(filter $(1),$(COV_BENCHES)),$(COV_FLAGS)) -Idv/tb/$(2) -Idv/tb/common -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
+	@start=$$$$SECONDS; $(VERILATOR) --cc --exe --main --output-groups 0 $(call VBENCH,$(1)) $(VEXTRA) $(if $(filter $(1),$(COV_BENCHES)),$(COV_FLAGS)) -Idv/tb/$(2) -Idv/tb/common -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
 	  $$(filter-out $$(TB_$(1)),$$(wildcard dv/tb/$(2)/*.sv)) $$(TB_$(1)) $(abspath $(REF_C)) \
 	  $$(EXTRA_$(1)) --top-module tb_$(1) --Mdir $(BUILD)/$(1)/obj -o ../tb > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }; \
 	  echo "verilate $$$$((SECONDS - start)) s" > $(BUILD)/$(1)/build.time
 
 $(BUILD)/$(1)/tb: $(BUILD)/$(1)/obj/Vtb_$(1).mk
-	@start=$$$$SECONDS; $(MAKE) --no-print-directory -C $(BUILD)/$(1)/obj -f Vtb_$(1)$(if $(findstring --hierarchical,$(EXTRA_$(1))),_hier).mk $(CBENCH) \
+	@start=$$$$SECONDS; $(MAKE) --no-print-directory -C $(BUILD)/$(1)/obj -f Vtb_$(1)$(if $(findstring --hierarchical,$(EXTRA_$(1))),_hier).mk $(call CBENCH,$(1)) \
 	  >> $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }; \
 	  echo "compile $$$$((SECONDS - start)) s" >> $(BUILD)/$(1)/build.time
 endef

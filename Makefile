@@ -18,17 +18,17 @@ RESULTS    := $(BUILD)/results.txt
 VCOMMON    := --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique
 VFLAGS     := --binary -j $(JOBS) $(VCOMMON) -CFLAGS -O1
 
-# Bench builds. In the flat benches, which the mutation rows use, DFG and
-# localizing are off because they renumber the generated temporaries and class
-# members after a one-line change, which makes a mutant rebuild recompile the
-# whole bench, and the code run once (constructors, initial settle) is
-# compiled at -O0. The hierarchical benches keep the full optimization,
-# because mgmt.remote_rw and mgmt.vc2_one_credit fail when they are built with
-# the flat benches' settings. The compiler cache lets the benches share the
-# runtime objects and the mutant rows the files that their fault left
-# unchanged.
+# Bench builds. In the flat benches, which the mutation rows use, DFG is off
+# because it renumbers the generated temporaries in the class header after a
+# one-line change, which makes a mutant rebuild recompile the whole bench, and
+# the code run once (constructors, initial settle) is compiled at -O0. Never
+# add -fno-localize, which also steadies the header: with it
+# router.vc2_mark_handback, mgmt.remote_rw and mgmt.vc2_one_credit fail. The
+# hierarchical benches keep the full optimization. The compiler cache lets the
+# benches share the runtime objects and the mutant rows the files that their
+# fault left unchanged.
 HIER_BENCHES := torus mgmt
-VBENCH     = $(if $(filter $(1),$(HIER_BENCHES)),$(VCOMMON),$(VCOMMON) -fno-dfg -fno-localize)
+VBENCH     = $(if $(filter $(1),$(HIER_BENCHES)),$(VCOMMON),$(VCOMMON) -fno-dfg)
 CBENCH     = OPT_FAST=-O1 OPT_SLOW=$(if $(filter $(1),$(HIER_BENCHES)),-O1,-O0) OPT_GLOBAL=-O1
 export OBJCACHE := $(if $(shell command -v ccache 2> /dev/null),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache

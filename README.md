@@ -93,6 +93,28 @@ The bench builds took about 22 minutes, the tests 15, `make formal` 3 and
 machine and has not been measured on a quiet one, and the two-core time of
 this tree has not been measured (see known issues).
 
+The flat benches (`router`, `mc_alloc`, `route_unit`), on which the mutation
+rows run, are verilated with `-fno-dfg`. With Verilator's DFG pass on, a
+one-line change to the RTL renumbers its temporaries in the bench's class
+header, and the precompiled header changes with it, so a mutant rebuild
+recompiled the whole bench. Their code that runs in every cycle is compiled at
+`-O1` and the code that runs once (constructors, the settle at time zero) at
+`-O0`. The hierarchical benches (`torus`, `mgmt`) keep the full optimization
+and `-O1` throughout. Every bench goes through ccache in `$(BUILD)/ccache`,
+which the mutation rows read as well. The management bench's single router is
+one more instance of the shared router block (`fa_tb_router_block`, the
+wrapper every bench uses), so that bench compiles the router once, and its
+generated C++ went from 85.6 MB to 58.7 MB.
+
+Build times were taken with `make BUILD=... build/<bench>/tb`, several benches
+at once, held to two cores with `-j2` while other builds kept the machine at a
+load average of 5 to 31. On the tree before these changes (cores 2 and 3) the
+torus and management benches were built after 1,402 s and 1,352 s, and the
+router, allocator and route unit benches had not finished after 43 minutes,
+when the build was stopped. The figures of this tree are in the known issues.
+The two sets ran under different load, so they do not show the gain, and the
+build time on two quiet cores is not known.
+
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build with its checkers |
@@ -325,12 +347,20 @@ the suite, and `make ci` lists it without counting it.
   tests lets a read time out, so they miss a new read given a tag still held
   by a timed-out read (`mgmt.late_response` catches it). The design review
   (row S11) gives the runs.
-- A mutation row whose fault changes the number of Verilator's DFG
-  temporaries recompiles its whole bench, because the temporaries are
-  renumbered in the class header and the precompiled header changes with it.
-  In a two-core run of the one-cycle allocator's tree this held for 9 of 27
-  simulated rows, and the router rows among them took 13 to 15 minutes each
-  while other rows built beside them.
+- A mutation row whose fault adds, removes or moves a member of the bench's
+  class still recompiles its whole bench, because the class header and the
+  precompiled header change. Without DFG this no longer holds for M01, which
+  changed 2 generated files, but comparing the generated files of the real
+  and mutated router bench showed it for M08, M14 and M19. M19 indexes past
+  the last error class, which gives Verilator a member for the random value of
+  `--x-assign unique`, and M08 and M14 move members. Turning off localizing
+  as well (`-fno-localize`) kept the header of M08 and M14 in place, but a
+  router bench built with it failed `router.vc2_mark_handback`, and a
+  management bench built with it, `-fno-dfg` and `-O0` for the run-once code
+  failed `mgmt.remote_rw` and `mgmt.vc2_one_credit`. The cause was not found,
+  so localizing stays on. Every row's unit sits only in the router, torus and
+  management benches or already runs on the smallest bench that holds it, so
+  no row was moved to another bench.
 - `make ci` has not been timed on two cores on this tree. A run held to two
   cores with `taskset -c 0,1` took 73 minutes on the tree of the one-cycle
   allocator, of which the tests took about 5 minutes. The test list of this

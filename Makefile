@@ -21,10 +21,11 @@ VFLAGS     := --binary -j $(JOBS) $(VCOMMON) -CFLAGS -O1
 # Bench builds. In the flat benches, which the mutation rows use, DFG is off
 # because it renumbers the generated temporaries in the class header after a
 # one-line change, which makes a mutant rebuild recompile the whole bench, and
-# the code run once (constructors, initial settle) is compiled at -O0. Never
-# add -fno-localize, which also steadies the header: with it
-# router.vc2_mark_handback, mgmt.remote_rw and mgmt.vc2_one_credit fail. The
-# hierarchical benches keep the full optimization. The compiler cache lets the
+# the code run once (constructors, initial settle) is compiled at -O0. Do not
+# add -fno-localize, which steadies the header further, because the router
+# bench fails router.vc2_mark_handback with it. The hierarchical benches keep
+# the full optimization, because the management bench built with both flags
+# failed mgmt.remote_rw and mgmt.vc2_one_credit. The compiler cache lets the
 # benches share the runtime objects and the mutant rows the files that their
 # fault left unchanged.
 HIER_BENCHES := torus mgmt

@@ -363,7 +363,14 @@ the suite, and `make ci` lists it without counting it.
   no row was moved to another bench.
 - `make ci` has not been timed on two cores on this tree. A run held to two
   cores with `taskset -c 0,1` took 73 minutes on the tree of the one-cycle
-  allocator, of which the tests took about 5 minutes. The test list of this
+  allocator, of which the tests took about 5 minutes. The bench builds of
+  this tree, each with `make BUILD=build build/<bench>/tb` held to two cores
+  beside one other bench build, took 50 s of Verilator and 457 s of compiling
+  for the router bench, 28 s and 249 s for the allocator bench and 3 s and
+  93 s for the route unit bench (cores 2 and 3), and 75 s and 233 s for the
+  torus bench (cores 0 and 1), at a load average of 9 to 15. The management
+  bench took 67 s and 169 s, but took most of its objects from the compiler
+  cache of an earlier build, so its figure is not that of a clean build. The test list of this
   tree takes 4,678 s of test time summed over its tests (run side by side on
   the loaded 8-core machine above), about 3,000 s of it in the reset-in-flight
   tests, so on two cores `make ci` may run past the 100-minute aim.

@@ -365,7 +365,7 @@ the suite, and `make ci` lists it without counting it.
   cores with `taskset -c 0,1` took 73 minutes on the tree of the one-cycle
   allocator, of which the tests took about 5 minutes. The bench builds of
   this tree, each with `make BUILD=build build/<bench>/tb` held to two cores
-  beside one other bench build, took 50 s of Verilator and 457 s of compiling
+  beside other bench builds, took 50 s of Verilator and 457 s of compiling
   for the router bench, 28 s and 249 s for the allocator bench and 3 s and
   93 s for the route unit bench (cores 2 and 3), and 75 s and 233 s for the
   torus bench (cores 0 and 1), at a load average of 9 to 15. The management

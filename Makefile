@@ -15,9 +15,26 @@ REF_SV     := dv/ref/fa_ref_pkg.sv
 REF_C      := dv/ref/fa_ref.c
 RESULTS    := $(BUILD)/results.txt
 
-VCOMMON    := --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique \
-              -CFLAGS -O1
-VFLAGS     := --binary -j $(JOBS) $(VCOMMON)
+VCOMMON    := --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique
+VFLAGS     := --binary -j $(JOBS) $(VCOMMON) -CFLAGS -O1
+
+# Bench builds. In the flat benches, which the mutation rows use, DFG is off
+# because it renumbers the generated temporaries in the class header after a
+# one-line change, which makes a mutant rebuild recompile the whole bench, and
+# the code run once (constructors, initial settle) is compiled at -O0. Do not
+# add -fno-localize, which steadies the header further, because the router
+# bench fails router.vc2_mark_handback with it. The hierarchical benches keep
+# the full optimization, because the management bench built with both flags
+# failed mgmt.remote_rw and mgmt.vc2_one_credit. The compiler cache lets the
+# benches share the runtime objects and the mutant rows the files that their
+# fault left unchanged.
+HIER_BENCHES := torus mgmt
+VBENCH     = $(if $(filter $(1),$(HIER_BENCHES)),$(VCOMMON),$(VCOMMON) -fno-dfg)
+CBENCH     = OPT_FAST=-O1 OPT_SLOW=$(if $(filter $(1),$(HIER_BENCHES)),-O1,-O0) OPT_GLOBAL=-O1
+export OBJCACHE := $(if $(shell command -v ccache 2> /dev/null),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros
 
 # The single-router and unit testbenches carry line, branch and cover point
 # coverage, so one run of the test list gives both the test results and the
@@ -85,14 +102,14 @@ elab:
 define BENCH_RULE
 $(BUILD)/$(1)/obj/Vtb_$(1).mk: $$(TB_$(1)) $$(COMMON_TB) $$(MODELS) $$(REF_SV) $$(REF_C) $$(shell sed -n 's/^\(rtl\/.*\)/\1/p' $(RTL_F) $(CHK_F)) $$(wildcard dv/tb/$(2)/*.sv) $$(wildcard dv/tb/$(2)/*.svh)
 	@mkdir -p $(BUILD)/$(1)
-	@start=$$$$SECONDS; $(VERILATOR) --cc --exe --main --output-groups 0 $(VCOMMON) $(VEXTRA) $(if $(filter $(1),$(COV_BENCHES)),$(COV_FLAGS)) -Idv/tb/$(2) -Idv/tb/common -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
+	@start=$$$$SECONDS; $(VERILATOR) --cc --exe --main --output-groups 0 $(call VBENCH,$(1)) $(VEXTRA) $(if $(filter $(1),$(COV_BENCHES)),$(COV_FLAGS)) -Idv/tb/$(2) -Idv/tb/common -f $(RTL_F) -f $(CHK_F) $(MODELS) $(REF_SV) $$(COMMON_TB) \
 	  $$(filter-out $$(TB_$(1)),$$(wildcard dv/tb/$(2)/*.sv)) $$(TB_$(1)) $(abspath $(REF_C)) \
 	  $$(EXTRA_$(1)) --top-module tb_$(1) --Mdir $(BUILD)/$(1)/obj -o ../tb > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }; \
 	  echo "verilate $$$$((SECONDS - start)) s" > $(BUILD)/$(1)/build.time
 
 $(BUILD)/$(1)/tb: $(BUILD)/$(1)/obj/Vtb_$(1).mk
-	@start=$$$$SECONDS; $(MAKE) --no-print-directory -C $(BUILD)/$(1)/obj -f Vtb_$(1)$(if $(findstring --hierarchical,$(EXTRA_$(1))),_hier).mk \
+	@start=$$$$SECONDS; $(MAKE) --no-print-directory -C $(BUILD)/$(1)/obj -f Vtb_$(1)$(if $(findstring --hierarchical,$(EXTRA_$(1))),_hier).mk $(call CBENCH,$(1)) \
 	  >> $(BUILD)/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/$(1)/build.log; exit 1; }; \
 	  echo "compile $$$$((SECONDS - start)) s" >> $(BUILD)/$(1)/build.time
 endef
@@ -119,6 +136,13 @@ test:
 	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(BENCHES:%=$(BUILD)/%/tb) $(BUILD)/ref/selftest \
 	  > $(BUILD)/logs/prebuild.log 2>&1
 	@dv/run_tests.sh dv/tests.list $(BUILD) $(RESULTS) $(JOBS)
+
+# Tests too slow for every landing, on the same benches (outside CI)
+.PHONY: test-long
+test-long:
+	@mkdir -p $(BUILD)/logs $(BUILD)/coverage/tests
+	@rm -f $(BUILD)/results-long.txt
+	@dv/run_tests.sh dv/tests-long.list $(BUILD) $(BUILD)/results-long.txt $(JOBS)
 
 # Coverage of the test list run above, against the targets and the cover points
 COVER_BENCHES := router

@@ -1,5 +1,7 @@
 // Grant core checker, bound into every fa_alloc_grant
 
+// verilator coverage_off
+
 module fa_alloc_grant_chk
   import fa_pkg::*;
 #(
@@ -141,3 +143,5 @@ bind fa_alloc_grant fa_alloc_grant_chk #(
     .armed_q    (armed_q),
     .above      (above)
 );
+
+// verilator coverage_on

@@ -1,5 +1,7 @@
 // Assertions for fa_alloc_in, bound into every instance
 
+// verilator coverage_off
+
 module fa_alloc_in_chk
   import fa_pkg::*;
 #(
@@ -304,52 +306,92 @@ module fa_alloc_in_chk
     end
   end
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_hold
-    for (genvar o = 0; o < NumPorts; o++) begin : g_out
-      for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-        localparam int unsigned P = o * NumVcs + v;
+  // Hold rules of every bank, output and group, checked in one loop each.
+  // The conditions of the previous cycle are kept in registers.
+  logic [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] held_left;
+  logic [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] missed;
+  logic [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] kept_before;
+  logic [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] free_before;
+  logic [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] missed_before;
+  logic [NumBanks-1:0][SlotWidth-2:0]            position_before;
+  logic                                          held_one_hot;
+  logic                                          hold_kept;
+  logic                                          hold_start;
+  logic                                          hold_slot;
 
-        logic held_pend_past;
-        logic held_left;
-        logic missed;
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int o = 0; o < NumPorts; o++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          held_left[b][o][v] = nom.valid[b] && slot.depart[b][o] &&
+              held_pick_q[b][o][v][nom.slot[b][SlotWidth-1:1]];
+          missed[b][o][v] = nom.valid[b] && pair_past[b][o*NumVcs+v] && !slot.depart[b][o] &&
+              pend[nom.slot[b]][o];
+        end
+      end
+    end
+  end
 
-        always_comb begin
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_before     <= '0;
+      free_before     <= '0;
+      missed_before   <= '0;
+      position_before <= '0;
+    end else begin
+      kept_before   <= hold_q & ~held_left & {(NumBanks * NumPorts * NumVcs) {port_on}};
+      free_before   <= ~hold_q & {(NumBanks * NumPorts * NumVcs) {port_on}};
+      missed_before <= missed;
+      for (int b = 0; b < NumBanks; b++) position_before[b] <= nom.slot[b][SlotWidth-1:1];
+    end
+  end
+
+  always_comb begin
+    held_one_hot = 1'b1;
+    hold_kept    = 1'b1;
+    hold_start   = 1'b1;
+    hold_slot    = 1'b1;
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int o = 0; o < NumPorts; o++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          logic held_pend_past;
           held_pend_past = 1'b0;
           for (int k = 0; k < BankSlots; k++) begin
             held_pend_past |= held_pick_past[b][o][v][k] && pend_past[2*k+b][o];
           end
+
+          if (hold_q[b][o][v] && !$onehot(held_pick_q[b][o][v])) held_one_hot = 1'b0;
+
+          // A hold lasts while its branch is pending and has not left
+          if (kept_before[b][o][v] && held_pend_past &&
+              !(hold_q[b][o][v] && held_pick_q[b][o][v] == held_pick_past[b][o][v])) begin
+            hold_kept = 1'b0;
+          end
+
+          if (free_before[b][o][v] && hold_q[b][o][v] != missed_before[b][o][v]) hold_start = 1'b0;
+
+          if (free_before[b][o][v] && missed_before[b][o][v] &&
+              held_pick_q[b][o][v] != bank_vec_of(position_before[b])) begin
+            hold_slot = 1'b0;
+          end
         end
-
-        // The held slot departs at this output in this cycle
-        assign held_left = nom.valid[b] && slot.depart[b][o] &&
-            held_pick_q[b][o][v][nom.slot[b][SlotWidth-1:1]];
-        assign missed = nom.valid[b] && pair_past[b][P] && !slot.depart[b][o] &&
-            pend[nom.slot[b]][o];
-
-        a_held_one_hot :
-        assert property (disable iff (!rst_n) hold_q[b][o][v] |-> $onehot(held_pick_q[b][o][v]));
-
-        // A hold lasts while its branch is pending and has not left
-        a_hold_kept :
-        assert property (disable iff (!rst_n)
-            port_on && hold_q[b][o][v] && !held_left |=>
-            !held_pend_past || (hold_q[b][o][v] && held_pick_q[b][o][v] == held_pick_past[b][o][v]));
-
-        a_hold_start :
-        assert property (disable iff (!rst_n)
-            port_on && !hold_q[b][o][v] |=> hold_q[b][o][v] == $past(
-            missed
-        ));
-
-        a_hold_slot :
-        assert property (disable iff (!rst_n)
-            port_on && !hold_q[b][o][v] && missed |=>
-            held_pick_q[b][o][v] == bank_vec_of(
-            $past(nom.slot[b][SlotWidth-1:1])
-        ));
       end
     end
+  end
 
+  a_held_one_hot :
+  assert property (disable iff (!rst_n) held_one_hot);
+
+  a_hold_kept :
+  assert property (disable iff (!rst_n) hold_kept);
+
+  a_hold_start :
+  assert property (disable iff (!rst_n) hold_start);
+
+  a_hold_slot :
+  assert property (disable iff (!rst_n) hold_slot);
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_hold
     // A nomination is held at an output when its slot is held for the group
     // of its branch there
     for (genvar o = 0; o < NumPorts; o++) begin : g_held
@@ -459,3 +501,5 @@ bind fa_alloc_in fa_alloc_in_chk #(
     .PortId    (PortId),
     .SlotsPerVc(SlotsPerVc)
 ) u_alloc_in_chk (.*);
+
+// verilator coverage_on

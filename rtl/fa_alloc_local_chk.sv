@@ -1,5 +1,7 @@
 // Local output stage checker, bound into fa_alloc_local
 
+// verilator coverage_off
+
 module fa_alloc_local_chk
   import fa_pkg::*;
 #(
@@ -178,3 +180,5 @@ bind fa_alloc_local fa_alloc_local_chk #(
     .mq_push   (mq.push_valid),
     .mq_flit   (mq.push_flit)
 );
+
+// verilator coverage_on

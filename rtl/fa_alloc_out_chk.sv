@@ -1,5 +1,7 @@
 // Output stage checker, bound into every fa_alloc_out
 
+// verilator coverage_off
+
 module fa_alloc_out_chk
   import fa_pkg::*;
 #(
@@ -188,3 +190,5 @@ bind fa_alloc_out fa_alloc_out_chk #(
     .send_flit   (out.send_flit),
     .enter_wait  (out.enter_wait)
 );
+
+// verilator coverage_on

@@ -1,4 +1,6 @@
 // Assertions for fa_flush_unit. We keep our own copy of the flags and sent marks,
+
+// verilator coverage_off
 // and derive the channel rules from the branch table rather than from the unit's masks.
 
 module fa_flush_unit_chk
@@ -251,3 +253,5 @@ bind fa_flush_unit fa_flush_unit_chk u_flush_unit_chk (
     .router_empty  (csr.router_empty),
     .repeat_count  (err[ErrTokenRepeat])
 );
+
+// verilator coverage_on

@@ -1,5 +1,7 @@
 // Assertions for fa_input_port, bound into every instance
 
+// verilator coverage_off
+
 module fa_input_port_chk
   import fa_pkg::*;
 #(
@@ -359,3 +361,5 @@ bind fa_input_port fa_input_port_chk #(
     .PortId    (PortId),
     .SlotsPerVc(SlotsPerVc)
 ) u_input_port_chk (.*);
+
+// verilator coverage_on

@@ -1,5 +1,7 @@
 // Assertions for fa_local_port
 
+// verilator coverage_off
+
 module fa_local_port_chk
   import fa_pkg::*;
 #(
@@ -102,3 +104,5 @@ module fa_local_port_chk
 endmodule
 
 bind fa_local_port fa_local_port_chk #(.SlotsPerVc(SlotsPerVc)) u_local_port_chk (.*);
+
+// verilator coverage_on

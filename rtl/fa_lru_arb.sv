@@ -14,44 +14,54 @@ module fa_lru_arb #(
     output logic [N-1:0][N-1:0] above
 );
 
-  // Upper triangle, order_q[i][j] for i < j. The rest is constant and unread.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [N-1:0][N-1:0] order_q;
-  // verilator lint_on UNUSEDSIGNAL
+  // Upper triangle, row by row, bit pair_index(i, j) for i < j
+  localparam int unsigned NumPairs = N * (N - 1) / 2;
 
-  for (genvar i = 0; i < N; i++) begin : g_row
-    for (genvar j = 0; j < N; j++) begin : g_col
-      if (i < j) begin : g_upper
-        always_ff @(posedge clk) begin
-          if (!rst_n) begin
-            order_q[i][j] <= 1'b1;
-          end else if (move && grant[i]) begin
-            order_q[i][j] <= 1'b0;
-          end else if (move && grant[j]) begin
-            order_q[i][j] <= 1'b1;
-          end
+  function automatic int unsigned pair_index(input int unsigned i, input int unsigned j);
+    return i * N - i * (i + 1) / 2 + j - i - 1;
+  endfunction
+
+  logic [NumPairs-1:0] order_q;
+
+  // One process for the whole triangle keeps the simulator's per-block
+  // coverage and setup code small in benches with many arbiters
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < N; i++) begin
+      for (int j = i + 1; j < N; j++) begin
+        if (!rst_n) begin
+          order_q[pair_index(i, j)] <= 1'b1;
+        end else if (move && grant[i]) begin
+          order_q[pair_index(i, j)] <= 1'b0;
+        end else if (move && grant[j]) begin
+          order_q[pair_index(i, j)] <= 1'b1;
         end
+      end
+    end
+  end
 
-        assign above[i][j] = order_q[i][j];
-      end else if (i > j) begin : g_lower
-        assign order_q[i][j] = 1'b0;
-        assign above[i][j]   = !order_q[j][i];
-      end else begin : g_diagonal
-        assign order_q[i][j] = 1'b0;
-        assign above[i][j]   = 1'b0;
+  // Full matrix
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        if (i < j) begin
+          above[i][j] = order_q[pair_index(i, j)];
+        end else if (i > j) begin
+          above[i][j] = !order_q[pair_index(j, i)];
+        end else begin
+          above[i][j] = 1'b0;
+        end
       end
     end
   end
 
   // Winner
-  for (genvar i = 0; i < N; i++) begin : g_grant
-    logic [N-1:0] beaten_by;
-
-    for (genvar j = 0; j < N; j++) begin : g_rival
-      assign beaten_by[j] = request[j] && above[j][i];
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      grant[i] = request[i];
+      for (int j = 0; j < N; j++) begin
+        if (request[j] && above[j][i]) grant[i] = 1'b0;
+      end
     end
-
-    assign grant[i] = request[i] && (beaten_by == '0);
   end
 
 endmodule

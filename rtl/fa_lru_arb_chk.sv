@@ -1,5 +1,9 @@
 // Assertions for fa_lru_arb, bound into every instance
 
+// Checker lines are left out of the coverage figures, so we keep them out
+// of the coverage setup, which was too long to compile in the router bench
+// verilator coverage_off
+
 module fa_lru_arb_chk #(
     parameter int unsigned N = 2
 ) (
@@ -11,20 +15,27 @@ module fa_lru_arb_chk #(
     input logic [N-1:0][N-1:0] above
 );
 
-  // Pairs and triples that break a total order
-  logic order_ok;
+  // Total order. The relation must be irreflexive and antisymmetric, and
+  // such a relation is transitive exactly when the requesters have N
+  // different counts of requesters below them, which costs N squared steps
+  // instead of N cubed.
+  logic         order_ok;
+  logic [N-1:0] depth_seen;
 
   always_comb begin
-    order_ok = 1'b1;
+    order_ok   = 1'b1;
+    depth_seen = '0;
     for (int i = 0; i < N; i++) begin
-      if (above[i][i]) order_ok = 1'b0;
+      int unsigned below;
+      below = 0;
       for (int j = 0; j < N; j++) begin
+        if (i == j && above[i][j]) order_ok = 1'b0;
         if (i != j && above[i][j] == above[j][i]) order_ok = 1'b0;
-        for (int k = 0; k < N; k++) begin
-          if (above[i][j] && above[j][k] && !above[i][k] && i != k) order_ok = 1'b0;
-        end
+        if (above[i][j]) below++;
       end
+      if (below < N) depth_seen[below] = 1'b1;
     end
+    if (depth_seen != '1) order_ok = 1'b0;
   end
 
   // Previous cycle
@@ -84,3 +95,5 @@ module fa_lru_arb_chk #(
 endmodule
 
 bind fa_lru_arb fa_lru_arb_chk #(.N(N)) u_lru_arb_chk (.*);
+
+// verilator coverage_on

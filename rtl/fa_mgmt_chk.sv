@@ -1,5 +1,7 @@
 // Assertions for the management unit
 
+// verilator coverage_off
+
 module fa_mgmt_chk
   import fa_pkg::*;
 #(
@@ -213,3 +215,5 @@ bind fa_mgmt fa_mgmt_chk u_fa_mgmt_chk (
     .table_req_ready(table_req_ready),
     .table_rsp_valid(table_rsp_valid)
 );
+
+// verilator coverage_on

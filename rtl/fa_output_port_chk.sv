@@ -1,5 +1,7 @@
 // Output port checker, bound into every fa_output_port
 
+// verilator coverage_off
+
 module fa_output_port_chk
   import fa_pkg::*;
 (
@@ -217,3 +219,5 @@ bind fa_output_port fa_output_port_chk u_output_port_chk (
     .cred_nonmark  (out.cred_nonmark),
     .nonmark_hint  (out.nonmark_hint)
 );
+
+// verilator coverage_on

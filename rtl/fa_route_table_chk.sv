@@ -1,5 +1,7 @@
 // Assertions for fa_route_table
 
+// verilator coverage_off
+
 module fa_route_table_chk
   import fa_pkg::*;
 #(
@@ -134,3 +136,5 @@ bind fa_route_table fa_route_table_chk #(
     .ram_ce      (ram_ce),
     .ram_we      (ram_we)
 );
+
+// verilator coverage_on

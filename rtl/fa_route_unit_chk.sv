@@ -1,5 +1,7 @@
 // Assertions for fa_route_unit
 
+// verilator coverage_off
+
 module fa_route_unit_chk
   import fa_pkg::*;
 #(
@@ -217,3 +219,5 @@ bind fa_route_unit fa_route_unit_chk #(
     .tok_valid (flush_src.tok_valid),
     .err       (err)
 );
+
+// verilator coverage_on

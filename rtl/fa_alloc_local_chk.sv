@@ -26,13 +26,40 @@ module fa_alloc_local_chk
     input logic                                        ej_push,
     input logic [    FlitWidth-1:0]                    ej_flit,
     input logic                                        mq_push,
-    input logic [    FlitWidth-1:0]                    mq_flit
+    input logic [    FlitWidth-1:0]                    mq_flit,
+    // Owed flags and requester order of the grant core
+    input logic [NumRequesters-1:0]                    armed_q    [2],
+    input logic [NumRequesters-1:0][NumRequesters-1:0] above      [2]
 );
 
   // Our own view of the last grant
   logic                 prev_valid;
   logic [PortWidth-1:0] prev_input;
   logic [SlotWidth-1:0] prev_slot;
+
+  // Room of a requester's group here, whatever it nominates. A response
+  // needs no room, and the flag is the one of the requester's last nomination.
+  function automatic logic group_room(input int unsigned requester, input int unsigned group);
+    int unsigned source;
+    source = requester / NumBanks;
+    if (source != PortLocal && !port_en[source%NumTorus]) return 1'b0;
+    return (group == 0) ? ej_room : (nom_resp[requester] || mq_room);
+  endfunction
+
+  // Requesters that an armed owed requester with room above them keeps out
+  // of a group (0 spikes, 1 management)
+  logic [1:0][NumRequesters-1:0] kept_out;
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      for (int r = 0; r < NumRequesters; r++) begin
+        kept_out[g][r] = 1'b0;
+        for (int q = 0; q < NumRequesters; q++) begin
+          if (armed_q[g][q] && group_room(q, g) && above[g][q][r]) kept_out[g][r] = 1'b1;
+        end
+      end
+    end
+  end
 
   // Each input's nomination of the local output and whether it may be granted now
   logic [ NumBanks-1:0] named_bank  [NumPorts];
@@ -42,6 +69,7 @@ module fa_alloc_local_chk
   logic [SlotWidth-1:0] slot_of     [NumPorts];
   logic [FlitWidth-1:0] flit_of     [NumPorts];
   logic [ NumPorts-1:0] eligible;
+  logic [ NumPorts-1:0] kept;
   logic [PortWidth-1:0] grant_input;
   logic                 send_valid;
   logic [  VcWidth-1:0] send_pool;
@@ -52,6 +80,7 @@ module fa_alloc_local_chk
       logic room;
 
       nominee[i] = 1'b0;
+      kept[i]    = 1'b0;
       pool_of[i] = '0;
       resp_of[i] = 1'b0;
       slot_of[i] = '0;
@@ -64,6 +93,8 @@ module fa_alloc_local_chk
           resp_of[i] = nom_resp[i*NumBanks+b];
           slot_of[i] = nom_slot[i*NumBanks+b];
           flit_of[i] = nom_flit[i*NumBanks+b];
+          kept[i]    = named[0][i*NumBanks+b] ? kept_out[0][i*NumBanks+b] :
+                                                kept_out[1][i*NumBanks+b];
         end
       end
 
@@ -130,7 +161,7 @@ module fa_alloc_local_chk
   assert property (@(posedge clk) disable iff (!rst_n) tok_valid |-> !send_valid);
 
   a_work_conserving :
-  assert property (@(posedge clk) disable iff (!rst_n) eligible != '0 |-> send_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) (eligible & ~kept) != '0 |-> send_valid);
 
   a_no_mark :
   assert property (@(posedge clk) disable iff (!rst_n) !grant_mark);
@@ -178,7 +209,9 @@ bind fa_alloc_local fa_alloc_local_chk #(
     .ej_push   (ej.push_valid),
     .ej_flit   (ej.push_flit),
     .mq_push   (mq.push_valid),
-    .mq_flit   (mq.push_flit)
+    .mq_flit   (mq.push_flit),
+    .armed_q   (u_grant.armed_q),
+    .above     (u_grant.above)
 );
 
 // verilator coverage_on

@@ -27,7 +27,10 @@ module fa_alloc_out_chk
     input logic                                        send_valid,
     input logic [      VcWidth-1:0]                    send_vc,
     input logic [    FlitWidth-1:0]                    send_flit,
-    input logic                                        enter_wait
+    input logic                                        enter_wait,
+    // Owed flags and requester order of the grant core
+    input logic [NumRequesters-1:0]                    armed_q    [NumVcs],
+    input logic [NumRequesters-1:0][NumRequesters-1:0] above      [NumVcs]
 );
 
   localparam int unsigned Straight = int'(opposite_port(PortWidth'(PortId)));
@@ -37,6 +40,31 @@ module fa_alloc_out_chk
   logic [PortWidth-1:0] prev_input;
   logic [SlotWidth-1:0] prev_slot;
 
+  // Room of a requester's group here, whatever it nominates
+  function automatic logic group_room(input int unsigned requester, input int unsigned group);
+    int unsigned source;
+    source = requester / NumBanks;
+    if (source == PortId || !port_en[PortId]) return 1'b0;
+    if (source != PortLocal && !port_en[source%NumTorus]) return 1'b0;
+    if (group != Vc2) return cred_avail[group];
+    return mgmt_continues(PortWidth'(source), PortWidth'(PortId)) ? cred_avail[Vc2] : cred_nonmark;
+  endfunction
+
+  // Requesters that an armed owed requester with room above them keeps out
+  // of a group. An output may stay idle while these are the only ones asking.
+  logic [NumVcs-1:0][NumRequesters-1:0] kept_out;
+
+  always_comb begin
+    for (int g = 0; g < NumVcs; g++) begin
+      for (int r = 0; r < NumRequesters; r++) begin
+        kept_out[g][r] = 1'b0;
+        for (int q = 0; q < NumRequesters; q++) begin
+          if (armed_q[g][q] && group_room(q, g) && above[g][q][r]) kept_out[g][r] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Each input's nomination of this output and whether it may be granted now
   logic [ NumBanks-1:0] named_bank    [NumPorts];
   logic [ NumPorts-1:0] nominee;
@@ -44,6 +72,7 @@ module fa_alloc_out_chk
   logic [SlotWidth-1:0] slot_of       [NumPorts];
   logic [FlitWidth-1:0] flit_of       [NumPorts];
   logic [ NumPorts-1:0] eligible;
+  logic [ NumPorts-1:0] kept;
   logic [PortWidth-1:0] grant_input;
   logic                 wait_expected;
 
@@ -55,6 +84,7 @@ module fa_alloc_out_chk
       logic room;
 
       nominee[i] = 1'b0;
+      kept[i]    = 1'b0;
       vc_of[i]   = '0;
       slot_of[i] = '0;
       flit_of[i] = '0;
@@ -67,6 +97,7 @@ module fa_alloc_out_chk
             vc_of[i] = VcWidth'(v);
             slot_of[i] = nom_slot[i*NumBanks+b];
             flit_of[i] = nom_flit[i*NumBanks+b];
+            kept[i] = kept_out[v][i*NumBanks+b];
           end
         end
       end
@@ -140,7 +171,7 @@ module fa_alloc_out_chk
   assert property (@(posedge clk) disable iff (!rst_n) !port_en[PortId] |-> !send_valid);
 
   a_work_conserving :
-  assert property (@(posedge clk) disable iff (!rst_n) eligible != '0 |-> send_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) (eligible & ~kept) != '0 |-> send_valid);
 
   // Sent flit
   a_send_vc :
@@ -188,7 +219,9 @@ bind fa_alloc_out fa_alloc_out_chk #(
     .send_valid  (out.send_valid),
     .send_vc     (out.send_vc),
     .send_flit   (out.send_flit),
-    .enter_wait  (out.enter_wait)
+    .enter_wait  (out.enter_wait),
+    .armed_q     (u_grant.armed_q),
+    .above       (u_grant.above)
 );
 
 // verilator coverage_on

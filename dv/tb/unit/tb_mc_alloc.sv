@@ -103,6 +103,10 @@ module tb_mc_alloc;
   logic [NumPorts-1:0][NumBanks-1:0]                 nom_valid;
   logic [NumPorts-1:0][NumBanks-1:0][SlotWidth-1:0]  nom_slot;
   logic [NumPorts-1:0][NumBanks-1:0][NumPorts-1:0]   nom_branch;
+  logic [NumPorts-1:0][NumBanks-1:0][NumTorus-1:0][VcWidth-1:0] nom_vc;
+  logic [NumPorts-1:0][NumBanks-1:0][VcWidth-1:0]    nom_pool;
+  logic [NumPorts-1:0][NumBanks-1:0]                 nom_resp;
+  logic [NumPorts-1:0][NumBanks-1:0][NumPorts-1:0]   nom_held;
   logic [NumPorts-1:0][NumPorts-1:0]                 grant_bits;
   logic [NumPorts-1:0]                               grant_mark;
   logic [NumTorus-1:0]                               send_valid;
@@ -126,6 +130,10 @@ module tb_mc_alloc;
     assign nom_valid[i]     = nom[i].valid;
     assign nom_slot[i]      = nom[i].slot;
     assign nom_branch[i]    = nom[i].branch;
+    assign nom_vc[i]        = nom[i].vc;
+    assign nom_pool[i]      = nom[i].pool;
+    assign nom_resp[i]      = nom[i].resp;
+    assign nom_held[i]      = nom[i].held;
     assign grant_bits[i]    = grant[i].grant;
     assign grant_mark[i]    = grant[i].mark;
   end
@@ -215,6 +223,14 @@ module tb_mc_alloc;
   int                                                prev_owner_slot[NumPorts];
   logic [NumTorus-1:0]                               prev_entering;
 
+  // Owed model of the output stages, per output, group and requester
+  // (input * NumBanks + bank). Order bit [g][a][b] set means a is above b.
+  localparam int unsigned ModelReqs = NumPorts * NumBanks;
+
+  bit owe_above[NumPorts][NumVcs][ModelReqs][ModelReqs];
+  bit owe_owed [NumPorts][NumVcs][ModelReqs];
+  bit owe_armed[NumPorts][NumVcs][ModelReqs];
+
   // Statistics
   int unsigned serial;
   int          busy       [NumPorts];
@@ -227,6 +243,7 @@ module tb_mc_alloc;
   int          cov_multicast;
   int          cov_two_banks;
   int          cov_ignored;
+  int          cov_kept_out;
   int          cov_mark_taken;
   int          cov_mark_refused;
   int          cov_serving_straight;
@@ -296,6 +313,92 @@ module tb_mc_alloc;
     mask = '0;
     for (int o = 0; o < NumPorts; o++) mask[o] = drv_pend[i][s][o] && has_room(i, s, o);
     return mask;
+  endfunction
+
+  // Group of a nomination at an output, VC at a torus output, spike or
+  // management at the local output
+  function automatic int nom_group(int i, int b, int o);
+    if (o == LocalOut) return (nom_pool[i][b] == VcWidth'(2)) ? 1 : 0;
+    return int'(nom_vc[i][b][o]);
+  endfunction
+
+  // Room of a requester's group, as the output stage sees it
+  function automatic bit group_room(int o, int g, int r);
+    int i;
+    i = r / NumBanks;
+    if (i == o && o != LocalOut) return 1'b0;
+    if (o == LocalOut) return (g == 0) ? drv_ej_room : (nom_resp[i][r%NumBanks] || drv_mq_room);
+    if (g < 2) return drv_avail[o][g];
+    return straight(i, o) ? drv_avail[o][2] : drv_nonmark[o];
+  endfunction
+
+  // A requester kept out of a group by an armed owed requester above it
+  function automatic bit kept_out(int o, int g, int r);
+    for (int q = 0; q < ModelReqs; q++) begin
+      if (owe_armed[o][g][q] && group_room(o, g, q) && owe_above[o][g][q][r]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void owe_reset();
+    for (int o = 0; o < NumPorts; o++) begin
+      for (int g = 0; g < NumVcs; g++) begin
+        for (int a = 0; a < ModelReqs; a++) begin
+          owe_owed[o][g][a]  = 1'b0;
+          owe_armed[o][g][a] = 1'b0;
+          for (int b = 0; b < ModelReqs; b++) owe_above[o][g][a][b] = a < b;
+        end
+      end
+    end
+  endfunction
+
+  // Next state after this cycle's grants. A held nomination that is not
+  // granted, for want of room or because another group won, makes its
+  // requester owed, and the flag is armed a cycle later. A grant in the
+  // group clears both and moves the winner below all others.
+  function automatic void owe_update();
+    for (int o = 0; o < NumPorts; o++) begin
+      int win_req;
+      int win_group;
+      bit next_owed[NumVcs][ModelReqs];
+      win_req   = -1;
+      win_group = -1;
+      if (owner_in[o] >= 0) begin
+        win_req   = owner_in[o] * NumBanks + owner_bank[o];
+        win_group = nom_group(owner_in[o], owner_bank[o], o);
+      end
+      for (int g = 0; g < NumVcs; g++) begin
+        for (int r = 0; r < ModelReqs; r++) next_owed[g][r] = owe_owed[o][g][r];
+      end
+      for (int r = 0; r < ModelReqs; r++) begin
+        int i;
+        int b;
+        int g;
+        bit room;
+        i = r / NumBanks;
+        b = r % NumBanks;
+        if (!nom_valid[i][b] || !nom_branch[i][b][o] || !nom_held[i][b][o] || drv_tok[o]) continue;
+        if (prev_owner_in[o] == i && prev_owner_slot[o] == int'(nom_slot[i][b])) continue;
+        g    = nom_group(i, b, o);
+        room = group_room(o, g, r);
+        if (!room || (!kept_out(o, g, r) && win_group != g)) next_owed[g][r] = 1'b1;
+      end
+      for (int g = 0; g < NumVcs; g++) begin
+        for (int r = 0; r < ModelReqs; r++) begin
+          bit won;
+          won = (r == win_req && g == win_group);
+          owe_armed[o][g][r] = owe_owed[o][g][r] && !won;
+          owe_owed[o][g][r]  = next_owed[g][r] && !won;
+        end
+      end
+      if (win_req >= 0) begin
+        for (int r = 0; r < ModelReqs; r++) begin
+          if (r == win_req) continue;
+          owe_above[o][win_group][win_req][r] = 1'b0;
+          owe_above[o][win_group][r][win_req] = 1'b1;
+        end
+      end
+    end
   endfunction
 
   function automatic bit eligible(int i, int s, int o);
@@ -711,7 +814,12 @@ module tb_mc_alloc;
             cov_ignored++;
             continue;
           end
-          if (elig[i][s][o]) live_in = i;
+          if (!elig[i][s][o]) continue;
+          if (kept_out(o, nom_group(i, b, o), i * NumBanks + b)) begin
+            cov_kept_out++;
+            continue;
+          end
+          live_in = i;
         end
       end
       if (live_in >= 0 && owner_in[o] < 0) begin
@@ -786,6 +894,8 @@ module tb_mc_alloc;
           !drv_nonmark[o] && !drv_mark_last[o])
         cov_serving_straight++;
     end
+
+    owe_update();
 
     // Remember this cycle
     prev_rd_valid = rd_valid;
@@ -1001,8 +1111,8 @@ module tb_mc_alloc;
       returns.delete();
       for (int o = 0; o < NumTorus; o++) set_credits(o, MaxCredits, 1'b0);
     end
-    $display("slots leaving on several outputs %0d, inputs leaving from both banks %0d, nominations of a just-granted slot %0d",
-             cov_multicast, cov_two_banks, cov_ignored);
+    $display("slots leaving on several outputs %0d, inputs leaving from both banks %0d, nominations of a just-granted slot %0d, nominations kept out by an owed requester %0d",
+             cov_multicast, cov_two_banks, cov_ignored, cov_kept_out);
     $display("VC2 marks taken %0d, entering VC2 heads refused the mark %0d, straight VC2 flits on a served request's credit %0d, token blocks %0d, enter_wait cycles %0d",
              cov_mark_taken, cov_mark_refused, cov_serving_straight, cov_token_block,
              cov_enter_wait);
@@ -1496,10 +1606,12 @@ module tb_mc_alloc;
         for (int o = 0; o < NumPorts; o++) wait_count[i][s][o] = 0;
       end
     end
+    owe_reset();
     longest_wait         = 0;
     cov_multicast        = 0;
     cov_two_banks        = 0;
     cov_ignored          = 0;
+    cov_kept_out         = 0;
     cov_mark_taken       = 0;
     cov_mark_refused     = 0;
     cov_serving_straight = 0;

@@ -737,7 +737,9 @@ The shipped rules, which the RTL follows, are:
   because its group lost, is owed in that group. From the second cycle after
   that, while its branch has room, no requester below it in the group is
   granted. The flag clears when the requester is granted in the group, or its
-  input or the output is disabled.
+  input or the output is disabled. An output therefore grants nothing in a
+  cycle in which every requester that asks is kept out in this way, and in
+  every other cycle in which a requester asks it grants one.
 * The slot leaves on every output that granted it in that cycle, and it is
   freed with its last branch. Slots of one VC freed in one cycle return their
   credits one per cycle.

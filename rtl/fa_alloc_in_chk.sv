@@ -254,6 +254,19 @@ module fa_alloc_in_chk
     end
   endfunction
 
+  // The group as it was at the nomination. A slot can be freed and refilled
+  // with other VCs while its nomination is out.
+  function automatic logic [NumVcs-1:0] nominated_group_of(input logic [SlotWidth-1:0] slot_num,
+                                                           input int unsigned out_port);
+    if (out_port == PortLocal) begin
+      return NumVcs'(1) << pool_of(slot_num);
+    end else if (slot_num >= SlotWidth'(Vc2Base)) begin
+      return NumVcs'(1) << Vc2;
+    end else begin
+      return NumVcs'(1) << (vc1_q[slot_num][out_port] ? Vc1 : Vc0);
+    end
+  endfunction
+
   logic [NumSlots-1:0][NumPorts-1:0] offer_expected;
   logic [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] has_cand;
 
@@ -400,7 +413,9 @@ module fa_alloc_in_chk
       always_comb begin
         held_expected = 1'b0;
         for (int v = 0; v < NumVcs; v++) begin
-          if (group_of(nom.slot[b], o) [v] && hold_past[b][o][v]) held_expected = nom.branch[b][o];
+          if (nominated_group_of(nom.slot[b], o) [v] && hold_past[b][o][v]) begin
+            held_expected = nom.branch[b][o];
+          end
         end
       end
 

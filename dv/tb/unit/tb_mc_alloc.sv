@@ -1231,12 +1231,12 @@ module tb_mc_alloc;
 
   // North output with VC0 from east and west and VC1 straight from south.
   // One VC0 credit returns to north in every second cycle and stays until a
-  // flit takes it. A bank's slot pointer moves at the nomination, so every
-  // input asks for a fresh slot in every cycle. After a VC0 grant south takes
-  // north in the next cycle, and VC0 follows within two more (the second one
-  // only when the counter was empty and the input stages saw no room). The
-  // VC0 pointer alternates east and west, so each waits at most 6 cycles,
-  // inside the bound of 8, and south is served at least every second cycle.
+  // flit takes it. The group arbiter alternates VC0 and VC1 while both ask.
+  // South's two banks take north in turn, and a south slot that loses to VC0
+  // is held. When the held slot loses again its bank is owed and keeps the
+  // other bank out of VC1 for one cycle, so south can go two cycles in a row
+  // without a grant (lost to VC0, then kept out) and is served in the third.
+  // East and west must stay inside the bound of 8.
   task automatic starvation_s5();
     int last[NumPorts];
     int gap[NumPorts];
@@ -1246,7 +1246,7 @@ module tb_mc_alloc;
     clear_model();
     limit[PortEast]  = 8;
     limit[PortWest]  = 8;
-    limit[PortSouth] = 2;
+    limit[PortSouth] = 3;
     for (int i = 0; i < NumPorts; i++) begin
       last[i] = 0;
       gap[i]  = 0;

@@ -238,13 +238,19 @@
 
     for (genvar o = 0; o < NumPorts; o++) begin : g_last
       if (o < NumX) begin : g_torus
-        assign last_valid[o] = u_router.g_output[o].u_output_slice.u_alloc_out.last_valid;
-        assign last_input[o] = u_router.g_output[o].u_output_slice.u_alloc_out.last_input;
-        assign last_slot[o]  = u_router.g_output[o].u_output_slice.u_alloc_out.last_slot;
+        assign last_valid[o] = u_router.g_output[o].u_output_slice.u_alloc_out.u_grant.last_valid_q;
+        assign last_slot[o]  = u_router.g_output[o].u_output_slice.u_alloc_out.u_grant.last_slot_q;
+        for (genvar i = 0; i < NumPorts; i++) begin : g_input
+          assign last_input[o][i] =
+              (u_router.g_output[o].u_output_slice.u_alloc_out.u_grant.last_req_q[i*NumBanks+:NumBanks] != '0);
+        end
       end else if (o == PortLocal) begin : g_local
-        assign last_valid[o] = u_router.u_local_slice.u_alloc_local.last_valid;
-        assign last_input[o] = u_router.u_local_slice.u_alloc_local.last_input;
-        assign last_slot[o]  = u_router.u_local_slice.u_alloc_local.last_slot;
+        assign last_valid[o] = u_router.u_local_slice.u_alloc_local.u_grant.last_valid_q;
+        assign last_slot[o]  = u_router.u_local_slice.u_alloc_local.u_grant.last_slot_q;
+        for (genvar i = 0; i < NumPorts; i++) begin : g_input
+          assign last_input[o][i] =
+              (u_router.u_local_slice.u_alloc_local.u_grant.last_req_q[i*NumBanks+:NumBanks] != '0);
+        end
       end else begin : g_absent
         assign last_valid[o] = 1'b0;
         assign last_input[o] = '0;

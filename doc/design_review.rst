@@ -523,8 +523,8 @@ checker.
        and pair, the held slot as the only candidate of its group, and holds
        kept until the branch leaves), the counts of ``fa_alloc_in_chk``, and
        ``mc_alloc.starvation_case``, ``mc_alloc.bank_order`` and
-       ``router.saturation`` on seeds 1 to 3. ``formal-progress-out`` is
-       to be added with the output stages
+       ``router.saturation`` on seeds 1 to 3. ``formal-progress-out``
+       covers the output stages
    * - P13
      - The progress bound of ``fa_alloc_in_chk`` counts the cycles in which a
        branch has room without a break and restarts when room is lost for a
@@ -539,9 +539,23 @@ checker.
        (bound K). The first fault of the independent review under P12 is a
        case of this kind, and the input stage count is kept per bank and
        (output, group) pair since its fix.
-     - To be covered by a deliberate test bug on a copy of the tree (the owed
-       flags removed from the output stages) that a router test must stop on
-       the new count. The run will be recorded here
+     - Two deliberate test bugs were run on a copy of the tree, with the
+       router bench. With no hold ever started in the input stages,
+       ``router.disable_after_nomination`` (seed 1) stopped at time 233, the
+       117th rising clock edge, on ``a_hold_start`` of ``fa_alloc_in_chk`` at
+       the local input, and ``router.saturation`` (seed 1) at time 161 on the
+       same assertion at the south input. With the owed flags of
+       ``fa_alloc_grant`` held at zero, no assertion fired and
+       ``router.disable_after_nomination``, ``router.saturation`` (seeds 1 to
+       3), ``router.random_traffic`` (seeds 1 and 2),
+       ``router.consecutive_nominations``, ``router.vc2_same_cycle``,
+       ``router.vc2_mark_contention``, ``router.blocked_branch`` and
+       ``router.credit_exhaustion`` passed. The router tests therefore do not
+       reach a starvation that the owed rule prevents. In the allocator
+       testbench the same bug stopped ``mc_alloc.starvation_case`` at time
+       815 on ``a_miss_bound`` of ``fa_alloc_grant_chk`` (north output, VC1,
+       bank 1 of the south input), and ``eligibility`` (seeds 1 and 2),
+       ``blocked_sibling`` and ``vc2_order`` on the same assertion
 
 Formal proofs
 -------------
@@ -634,8 +648,8 @@ it waits like any other branch.
        pending at its output and in its group, it is the only slot of its
        bank that offers a branch in that group, and its hold lasts until the
        branch departs. The arbiter orders stay total.
-     - k-induction (smtbmc yices), depth 2, full proof in 62 s in one run
-       under load. The count of cycles itself is left to the counting step
+     - k-induction (smtbmc yices), depth 2, full proof in 16 s with two
+       proofs run side by side. The count of cycles itself is left to the counting step
        above, because a summed measure did not close in 15 minutes. The
        checker's ``a_pair_bound`` asserts the count in simulation. A
        deliberate test bug on a copy of the tree (every clash to bank 0)
@@ -643,8 +657,8 @@ it waits like any other branch.
    * - ``formal-progress-out``
      - The output stages of east, west and local with free nominations, for
        the output stage's part of the bound (see its harness).
-     - k-induction (smtbmc yices), depth 4, passed in 54 s in one run on
-       this branch.
+     - k-induction (smtbmc yices), depth 4, full proof in 13 s with two
+       proofs run side by side.
 
 The earlier progress harness of both stages (``fa_formal_alloc``), which
 ``make formal`` no longer runs, held its free inputs to rules that the loss and

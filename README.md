@@ -177,14 +177,14 @@ by the make target named beside it.
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Hop latency, idle router, every input to every output, every multicast branch | 3 cycles | 3 cycles for every pair, local to local included | `make test` (`router.latency`) |
-| Output busy under saturation, weighted single-destination traffic | at least 70% on every output | east 87.5%, west 89.1%, north 96.4%, south 97.3%, local 96.9% (seed 1). Lowest output 86.6% (west) with seed 2 and 86.1% (west) with seed 3 | `make test` (`router.saturation` seeds 1, 2 and 3) |
+| Output busy under saturation, weighted single-destination traffic | at least 70% on every output | east 84.2%, west 84.0%, north 88.5%, south 91.1%, local 98.1% (seed 1). Lowest output 83.9% (west) with seed 2 and 80.9% (west) with seed 3 | `make test` (`router.saturation` seeds 1, 2 and 3) |
 | Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | 46 cycles against a bound of 50 (longest path 14 links) | `make test` (`torus.release_latency`) |
 | Clock, ASAP7 slow corner, flat synthesis | 400 MHz (2.5 ns), no negative slack | worst setup slack +258.6 ps, no negative slack, 79,654 cells, 29,117 um2 | `make synth` |
 | Clock, ASAP7 slow corner, synthesis with the slice hierarchy kept | at least +250 ps worst setup slack | not met. +172.8 ps (see known issues) | `make synth-slices` |
 | Line coverage of the RTL | at least 90% | 99.6% (275 of 276 points) | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 96.9% (281 of 290 points) | `make coverage` |
 | Cover points of the test plan | every point hit | 126 of 126 hit | `make coverage` |
-| Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved, reachability covers reached. Progress not closed (see known issues) | `make formal` |
+| Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved, reachability covers reached. The progress facts of the input stage (`formal-progress-in`, depth 2) and of the output stages (`formal-progress-out`, depth 4) proved, the count of cycles itself asserted in simulation only (see known issues) | `make formal` |
 | Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
@@ -237,11 +237,15 @@ the suite, and `make ci` lists it without counting it.
   path from the `*_in_mark_ack` pins, with their 500 ps input delay, through
   the output port into the input stages' pointers, which is the worst path of
   this tree. The flat synthesis meets 2.5 ns with margin (table above).
-- `formal-progress-in` proves the facts behind the input stage's bound M on
-  one input stage with free room and grants, not the count of cycles itself,
-  which follows from them by counting. A proof with the summed measure did not
-  close in 15 minutes. The count is asserted in simulation by
-  `fa_alloc_in_chk` (`a_pair_bound`) with the shipped M = 60.
+- The progress proofs cover each stage on its own with free inputs, and they
+  prove the step facts behind the bounds, not the count of cycles, which
+  follows from them by counting. A proof with the summed measure did not close
+  in 15 minutes. The counts are asserted in simulation by `fa_alloc_in_chk`
+  (`a_pair_bound` with the shipped M = 60, `a_progress_bound`) and
+  `fa_alloc_grant_chk` (`a_miss_bound`).
+- A deliberate test bug that removes the owed flags from the output stages
+  passes every router test it was run with and is caught only by the
+  allocator testbench (`a_miss_bound`, see design review P13).
 - The per-branch count of `fa_alloc_in_chk` (`a_progress_bound`, N = 18,240)
   also counts cycles in which a flush token or release marker takes the
   output, which the bound of "Progress bound" in the architecture leaves out.
@@ -250,11 +254,7 @@ the suite, and `make ci` lists it without counting it.
   is merged, the entering room hint is in place and an owed entering flit can
   let a mark request take the freed credit.
 - The proofs cut the management unit's outputs and hold the configuration at
-  symbolic legal values, so the management unit is not covered by them. The
-  full-size progress bound of 1,024 cycles in the allocator checker is a
-  simulation check, not a proved figure. That assertion restarts its count
-  whenever a branch loses its room for a cycle, so it cannot catch a branch
-  starved while its room comes and goes.
+  symbolic legal values, so the management unit is not covered by them.
 - The torus and management benches are built without coverage, because a
   `--hierarchical` Verilator 5.052 build with coverage crashes when it writes
   its data at the end of a run. The line and branch figures come from the

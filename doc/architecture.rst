@@ -247,9 +247,7 @@ The input stage of each input works in cycle 1 (``fa_alloc_in``, in the input
 slice). Its candidates are the routed slots with a pending branch that has
 room, including the slot routed in this cycle. Room here is read from the
 registered credit counters and queue counts, so it is a hint that may be one
-grant out of date. The one exception is the entering room of a VC2 branch,
-which also counts a mark whose release is acknowledged in this cycle (see
-"Critical bubble on VC2"). The bank that goes first picks the first output with a
+grant out of date. The bank that goes first picks the first output with a
 candidate of its bank from its output pointer, then the first VC with a
 candidate there from that output's VC pointer, then the first candidate slot of
 that VC from the slot pointer of that output and VC. The VC is the one the
@@ -380,26 +378,30 @@ Critical bubble on VC2
 
 Each output port also holds the mark defined under "Critical bubble on VC2" in
 the interface specification, loaded on dateline outputs when the port is
-enabled. The port tells the input and output stages whether it has a VC2 credit, whether it
-has one for an entering flit (not the mark and not a credit promised to a
-request it serves), and whether the mark is its last VC2 credit. A VC2 flit
-continuing straight on, from a torus input to the opposite output, needs any
-VC2 credit. Any other VC2 flit toward a torus output, from the local input or
-turning from X into Y, needs a credit for an entering flit.
+enabled. The port tells the input and output stages whether it has a VC2
+credit for a straight flit (any credit that is not reserved), whether it has
+one for an entering flit (the reserved credit, or one that is neither the mark
+nor promised to a request it serves), and whether the mark is the last VC2
+credit a straight flit can take. A VC2 flit continuing straight on, from a
+torus input to the opposite output, needs a credit for a straight flit. Any
+other VC2 flit toward a torus output, from the local input or turning from X
+into Y, needs a credit for an entering flit. All three come from the port's
+registers.
 
-When a straight flit takes the last credit from an output that holds the mark,
-the output drops the mark and its output stage flags the grant to the input.
-The input returns the credit of the freed VC2 slot with ``*_in_bubble`` set,
-and the upstream output that counts it takes the mark. The bubble moves one hop
-against the flow each time a flit uses it.
+When a straight flit takes the last credit it may take from an output that
+holds the mark, the output drops the mark and its output stage flags the grant
+to the input. The input returns the credit of the freed VC2 slot with
+``*_in_bubble`` set, and the upstream output that counts it takes the mark.
+The bubble moves one hop against the flow each time a flit uses it.
 
 In an idle ring no straight flit comes, and with one initial credit the output
 that holds the mark has no other VC2 credit. Each output stage therefore also
-tells its port whether a VC2 head waits to enter there (``enter_wait``). The
-inputs report their VC2 head's pending branches before any room check, because
-a head whose only room is the mark is never nominated (P4). An output
-that holds the mark as its only VC2 credit and sees ``enter_wait`` asks its
-upstream neighbour for the mark. Three registers per output run the handoff:
+tells its port whether a VC2 head waits to enter there (``enter_wait``), and
+whether the VC2 flit it grants is an entering one (``send_enter``). The inputs
+report their VC2 head's pending branches before any room check, because a head
+whose only room is the mark is never nominated (P4). An output that holds the
+mark as its only VC2 credit and sees ``enter_wait`` asks its upstream
+neighbour for the mark. Four registers per output run the handoff:
 
 ``asking``
    Our request is out. It is set with the request pulse, which leaves from a
@@ -410,37 +412,105 @@ upstream neighbour for the mark. Three registers per output run the handoff:
    ourselves. The acknowledgement then leaves the mark alone.
 ``serving``
    A request from downstream waits for a VC2 credit. While it waits, the last
-   credit is kept from entering flits, as with the mark.
+   credit is kept from entering flits, as with the mark, unless it is reserved.
+``reserved``
+   Our acknowledgement released the mark while ``enter_wait`` was high, and
+   that credit now belongs to the entering flits. It is kept from straight
+   flits and from requests. It clears on ``send_enter``, when ``enter_wait``
+   is low, and when the port is disabled or reset.
 
-A request is served in the cycle in which the counter stays above zero after
-that cycle's send and return, by setting the mark (or keeping it) and loading
-the acknowledgement into the link register beside the flit. A send in the cycle
-the request arrives still sees the old eligibility, which the model covers as
-the send coming first. The ``stale`` rule is what the Murphi model asked for: in
-a ring of 2 a mark taken while the request is out can come back before the
-acknowledgement, and clearing it then would leave the ring without one.
+A request is served in the cycle in which the counter, after that cycle's send
+and return, still holds a credit besides a reserved one, by setting the mark
+(or keeping it) and loading the acknowledgement into the link register beside
+the flit. An output that holds the mark can always serve, because a reserved
+credit is never the mark. A send in the cycle the request arrives still sees
+the old eligibility, which the model covers as the send coming first. An
+acknowledgement that arrives with a request is taken first, so the mark is
+released and reserved, and the request waits. The ``stale`` rule is what the
+Murphi model asked for: in a ring of 2 a mark taken while the request is out
+can come back before the acknowledgement, and clearing it then would leave
+the ring without one. A stale acknowledgement releases nothing and reserves
+nothing, and the output asks again if the mark is still its only credit.
 
-The input stages read the entering room of a torus output from
-``nonmark_hint``. It is the port's room for an entering flit, and it is also
-set in the cycle in which a fresh acknowledgement of our own request arrives.
-A nomination reaches the output stage a cycle after the room it was made from,
-so without this the credit freed by the release could be granted no earlier
-than the second cycle after it. In a ring of 2 in which both outputs have a
-flit waiting to enter, each output asks again as soon as it has served, and the
-other output's request arrives in the first cycle after the release and marks
-the credit again. The mark then passes back and forth every four cycles and no
-flit enters. This hung ``mgmt.vc2_one_credit`` on the 8 by 2 torus, at the
-north outputs of (2,0) and (2,1), and ``router.vc2_mark_handback`` repeats it on
-one router. The hint is made from the port's registers and the acknowledgement
-input only, so it adds no path from a grant, and the output stage still checks
-the exact room.
+A nomination reaches the output stage a cycle after the room it was made from.
+In a ring of 2 in which both outputs have a flit waiting to enter, each output
+asks again as soon as it has served, and the other output's request arrives in
+the first cycle after the release. Before the reservation that request marked
+the freed credit again before the waiting flit could be granted on it, and the
+mark passed back and forth every four cycles while no flit entered (P11). The
+entering room hint that first fixed it (``nonmark_hint``) opened the freed
+credit for one cycle only, and a spike that won the output in that cycle sent
+the mark back again (P12). The reserved credit waits for as many cycles as the
+output stage needs to pick the entering flit, so the hint is removed and the
+input stages read the entering room from the port's registers alone. The
+flit leaves one cycle later than the hint allowed, and the
+``*_in_mark_ack`` pins no longer reach the input stages.
 
-For example, the north output of (2,1) holds the mark on its one VC2 credit,
-a response waits at the east input to turn north, and the acknowledgement from
-(2,0) arrives in cycle c. The east input stage nominates the response in c. In
-c+1 the mark is clear and the request of (2,0) arrives. The output stage grants
-the response, since a send in the cycle a request arrives still sees the old
-eligibility, and the request waits until the credit comes back.
+While ``reserved`` is set the output has a credit besides any mark, so it
+cannot ask, and its mark is therefore released at most once while an entering
+flit waits. The output port checker asserts this handback bound of 1. A
+straight flit kept from the reserved credit waits only for an entering flit
+that has room, and the reservation never holds the mark, so the ring keeps its
+bubble and the deadlock argument of the interface specification is unchanged.
+If the waiting flit's input is disabled, its head is discarded,
+``enter_wait`` falls and the reservation clears in the next cycle, so no
+straight flit is held by a credit that nobody will use.
+
+For example, the north outputs of (2,0) and (2,1) on a ring of 2 with one
+credit both have a response waiting to enter, and the north output of (2,1)
+holds the mark. It asks, (2,0) marks its credit and acknowledges, and in cycle
+c the acknowledgement reaches (2,1), which releases the mark and sets
+``reserved``. In c+1 the request of (2,0) arrives and waits, and the east
+input stage of (2,1) nominates the response. The output stage grants it in c+2,
+or in a later cycle if spikes win the output, and the credit that comes back
+serves the request, so the response of (2,0) enters next.
+
+Handoff model
+~~~~~~~~~~~~~
+
+The Murphi model ``vc2_handoff`` of ``make model`` follows the handoff cycle
+by cycle on a ring of 2 with one VC2 credit per link. Each of the two outputs
+has its credit counter, mark, ``asking``, ``stale``, ``serving`` and
+``reserved``, an entering flit and its nomination, and the request and
+acknowledgement registers. Each router's ring input holds the straight flits
+and the flits leaving the ring, of which only the head is nominated. Every
+register sits where the RTL has it: the input stage nominates from this
+cycle's registers and the output stage grants in the next cycle on the room it
+sees then, a request reaches the upstream output in the cycle after it is made
+and an acknowledgement reaches the requester in the cycle after it is served,
+and a freed slot's credit and bubble bit are counted in the cycle after the
+grant. In every cycle each output's VC2 grant may be lost to a spike, a
+straight flit and an entering flit may be granted in either order, each
+arriving flit goes straight on or leaves the ring, and a new flit may start
+to wait to enter. Between cycles the input of a waiting entering flit may be
+disabled, which discards it.
+
+The model checks that the ring always holds a mark or a bubble in flight, that
+with one credit a second mark exists only while a request is out, that a mark
+sits only on a non-zero counter, that credits are conserved and a reserved
+credit is never the mark, and the handback bound of 1, counted as releases of
+an output's mark while an entering flit waits there and reset when one leaves.
+From every state it reaches, each output must be able to send an entering flit
+again and the ring inputs must be able to empty, which rules out a deadlock.
+Two credits per link, with two slots per ring input, are run as a variant,
+because with one credit a straight flit never meets a reserved credit.
+
+The model leaves out the spike VCs themselves, the input and bank choice of the
+allocator, more than one entering input per output, links longer than the die
+link, port disables and resets while VC2 is busy, and rings of 3 or more.
+Its adversary is stronger than the RTL's round robins, since a VC2 grant may
+be lost in every cycle, so it shows that entry waits only for the output
+stage, not that the output stage picks VC2 within a bound.
+
+Two variants must fail. They are deliberate test bugs applied to copies of the
+model by the run script.
+
+===============  ===============================================  ================
+Variant          Change                                           Expected failure
+===============  ===============================================  ================
+``no_reserve``   No reservation and no room hint, as before P11   Handback bound
+``hint_only``    The room hint of P11 without the reservation     Handback bound
+===============  ===============================================  ================
 
 Local port
 ----------

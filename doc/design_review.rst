@@ -278,8 +278,8 @@ input stage in cycle 1 and an output stage in cycle 2, the flits are kept in
 register-file macros, and the router is built from slices. The changed plan was
 reviewed twice by reviewers who had no part in it, the second time against the
 architecture as written here, before the RTL. Rows P1 to P5 come from the
-first review, P6 to P9 from the second, and P10 and P11 from the tests of the
-RTL.
+first review, P6 to P9 from the second, P10 and P11 from the tests of the
+RTL, and P12 from the known issues of the fix of P11.
 
 .. list-table::
    :header-rows: 1
@@ -416,7 +416,39 @@ RTL.
        bound and hint assertions of ``fa_output_port_chk``. On a copy of the
        tree with the hint reduced to ``cred_nonmark`` (a deliberate test bug),
        ``router.vc2_mark_handback`` seed 1 stopped at cycle 323 on the
-       handback bound of the north output.
+       handback bound of the north output. P12 replaces the hint.
+   * - P12
+     - The hint of P11 lets a flit waiting to enter leave on the freed credit
+       only in the one cycle after the acknowledgement. Take the ring of 2 of
+       P11 with one credit, a response waiting at the east input of (2,1) and
+       one at (2,0) to turn north, and the mark at the north output of (2,1).
+       Its request is served, and the acknowledgement arrives in cycle c. The
+       hint lets the east input stage nominate the response in c. In c+1 the
+       request of (2,0) arrives, and a spike of another input wins the VC
+       round robin of the north output, so no VC2 flit leaves, the freed
+       credit is left after the cycle and the request is served on it. The
+       mark is back in c+2, (2,1) asks again, and the next window is c+5. A
+       spike load that wins the output in every window keeps the response out
+       for good, and the handback bound assertion (16 in a row) can trip on a
+       legal schedule. The hint also put the ``*_in_mark_ack`` pins on the
+       worst path of the slice synthesis.
+     - Livelock
+     - The credit freed by the acknowledgement is reserved for the entering
+       flits of that output until one of them leaves there, no VC2 flit waits
+       to enter there any more or the port is disabled. Straight flits and
+       requests cannot take it, and a request that arrives with the
+       acknowledgement waits. The hint is removed. The mark of an output is
+       released at most once while a flit waits to enter there (a handback
+       bound of 1).
+     - ``make model`` (``vc2_handoff`` with one and two credits, and its
+       variants without the reservation, with and without the hint, must
+       exceed the handback bound), ``router.vc2_entry_saturated`` and
+       ``torus.vc2_entry_saturated`` (rings of 2 and 3 with one VC2 credit,
+       VC2 flits entering at every tile while every spike VC of those outputs
+       is saturated, long enough for many handoffs, every remote access
+       completing), and the handback bound of 1 in ``fa_output_port_chk``.
+       The two tests, the bound and the reservation are being added to the
+       RTL and the testbenches.
 
 Formal proofs
 -------------

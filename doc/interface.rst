@@ -237,12 +237,14 @@ mark, one flag per output. The rules are:
 * When a port is enabled, its output takes the mark if it is a dateline output.
   Every other output starts without it.
 * A VC2 flit entering a ring (from the local input, or turning from the x ring
-  into the y ring) may leave only on a credit that is neither the mark nor
-  promised to a request that the output serves (VC2 credits > 1 when the
-  output holds the mark or serves a request, > 0 otherwise).
-* A VC2 flit continuing straight may take any VC2 credit. When the only VC2
-  credit left is the mark, the flit takes it, the output loses the mark, and the
-  input that the flit leaves returns that slot's credit with the bubble bit set.
+  into the y ring) may leave on a credit reserved for it (see below) or on a
+  credit that is neither the mark nor promised to a request that the output
+  serves (VC2 credits > 1 when the output holds the mark or serves a request,
+  > 0 otherwise).
+* A VC2 flit continuing straight may take any VC2 credit that is not reserved.
+  When the only such credit left is the mark, the flit takes it, the output
+  loses the mark, and the input that the flit leaves returns that slot's credit
+  with the bubble bit set.
 * A credit pulse on VC2 with the bubble bit set gives the receiving output the
   mark. A bubble bit without a VC2 credit pulse is ignored.
 
@@ -260,19 +262,35 @@ an output therefore hands its mark upstream:
   until the acknowledgement arrives.
 * An output that receives a request on ``*_out_mark_req`` serves it in the
   first cycle in which it has a VC2 credit left after that cycle's sends and
-  returns. If it holds the mark it keeps it, otherwise it marks that credit.
+  returns, not counting a reserved credit. If it holds the mark it keeps it,
+  otherwise it marks that credit.
   It then pulses ``*_out_mark_ack``. From the request until it is served, the
   output keeps its last VC2 credit from entering flits as if it were marked.
 * The acknowledgement on ``*_in_mark_ack`` clears the requesting output's mark,
   unless the mark changed while the request was out: a straight flit took it,
   a bubble arrived at that output, or the output served a request itself. The
   output then keeps whatever mark it holds and asks again if it still needs to.
-* A VC2 flit that waits to enter at an output whose mark an acknowledgement
-  clears must be able to leave on the freed credit in the next cycle, ahead of
-  a request that arrives in that cycle. Otherwise, in a ring of 2 with flits
-  waiting to enter at both outputs, the mark can pass back and forth for ever.
+* If a VC2 flit still waits to enter when the acknowledgement clears the mark,
+  the freed credit is reserved for the entering flits of that output. Neither
+  straight flits nor requests may take it. The reservation ends when an
+  entering flit leaves on that output, when no VC2 flit waits to enter there
+  any more (its input was disabled) or when the port is disabled. An
+  acknowledgement and a request that arrive in the same cycle are taken in
+  that order, so the request waits for another credit.
 * A port ignores mark requests and acknowledgements while it is disabled, and
-  disabling it clears its mark and any request it sent or serves.
+  disabling it clears its mark, its reservation and any request it sent or
+  serves.
+
+An entering flit thus needs no particular cycle to leave, and an output that
+holds a reservation never asks again, because it has the reserved credit
+besides any mark. While a VC2 flit waits to enter at an output, that output's mark is
+released at most once before an entering flit leaves there (a handback bound
+of 1). Without the reservation, in a ring of 2 with flits waiting to enter at
+both outputs, the request of the other output marks the freed credit again
+before the waiting flit can be granted on it, and the mark passes back and
+forth for ever. The reservation never holds the mark, so the ring keeps its
+bubble, and a straight flit kept from a reserved credit waits only for an
+entering flit that has room.
 
 The request travels with the credit returns and the acknowledgement with the
 flits, so each sees the delay of its direction of the link. A port must stay
@@ -286,6 +304,13 @@ east output asks on ``west_in_mark_req``. The east output of tile 1 has its free
 credit, marks it and acknowledges. When the acknowledgement arrives, tile 2
 clears its mark and the write leaves on the now ordinary credit. Tile 1 holds
 the mark until it needs to enter the ring itself.
+
+In a ring of two tiles with one initial credit, where both outputs have a flit
+waiting to enter and output B holds the mark, B asks and A marks its credit and
+acknowledges. The acknowledgement clears B's mark and reserves B's credit. A,
+whose only credit is now the mark, asks B at once. B keeps that request waiting
+while its flit waits for the output, serves it when the credit comes back, and
+A's flit enters next. Each handoff lets one flit in.
 
 The handoff was model-checked before it was built (``make model``, model
 ``vc2_bubble``) on rings of 2 and 3 with one slot per credit, links of any
@@ -301,7 +326,9 @@ and be cleared there, leaving the ring without one. If an output that has a
 request out waited before serving one, two outputs that both hold a mark and
 ask each other would wait forever. The rules above avoid all three. They can
 leave a ring with more than one mark for a while, which is safe, and a request
-that reaches an output holding a mark removes one.
+that reaches an output holding a mark removes one. The reservation and the
+cycles of the handoff were checked in a second, cycle-level model
+(``vc2_handoff``, see "Critical bubble on VC2" in the architecture).
 
 The model covers one credit per link, and two on the ring of 2 (two credits on
 the ring of 3 do not finish in five minutes). A cycle of the RTL in which several

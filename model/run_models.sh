@@ -116,5 +116,26 @@ vc2_variant no_stale 's/^  StaleCheck: true;/  StaleCheck: false;/' 'invariant "
 # An output that asks itself does not serve, and crossing requests wait forever
 vc2_variant serve_wait 's/^  ServeAsking: true;/  ServeAsking: false;/' "deadlock"
 
+# VC2 mark handoff on a ring of 2, cycle by cycle
+check vc2_handoff "$here/vc2_handoff.m" ""
+
+# handoff_variant NAME SED EXPECT: the handoff model with its constants rewritten
+handoff_variant() {
+  sed -e "$2" "$here/vc2_handoff.m" > "$build/vc2_handoff_$1.m"
+  check "vc2_handoff_$1" "$build/vc2_handoff_$1.m" "$3"
+}
+
+# Two credits per link, where a straight flit can meet a reserved credit
+handoff_variant credits2 's/^  Credits: 1;/  Credits: 2;/' ""
+
+# No reservation and no room hint: the mark passes to and fro while both
+# outputs have a flit waiting to enter
+handoff_variant no_reserve 's/^  Reserve: true;/  Reserve: false;/' 'invariant "handback bound" failed'
+
+# The room hint without the reservation: a spike that wins the output in the
+# one cycle after the release lets the freed credit go back downstream
+handoff_variant hint_only 's/^  Reserve: true;/  Reserve: false;/; s/^  Hint: false;/  Hint: true;/' \
+  'invariant "handback bound" failed'
+
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -448,8 +448,8 @@ flit leaves one cycle later than the hint allowed, and the
 
 While ``reserved`` is set the output has a credit besides any mark, so it
 cannot ask, and its mark is therefore released at most once while an entering
-flit waits. The output port checker asserts this handback bound of 1. A
-straight flit kept from the reserved credit waits only for an entering flit
+flit waits, which is the handback bound that the output port checker asserts.
+A straight flit kept from the reserved credit waits only for an entering flit
 that has room, and the reservation never holds the mark, so the ring keeps its
 bubble and the deadlock argument of the interface specification is unchanged.
 If the waiting flit's input is disabled, its head is discarded,
@@ -488,8 +488,8 @@ disabled, which discards it.
 The model checks that the ring always holds a mark or a bubble in flight, that
 with one credit a second mark exists only while a request is out, that a mark
 sits only on a non-zero counter, that credits are conserved and a reserved
-credit is never the mark, and the handback bound of 1, counted as releases of
-an output's mark while an entering flit waits there and reset when one leaves.
+credit is never the mark, and the handback bound, counted as releases of an
+output's mark while an entering flit waits there and reset when one leaves.
 From every state it reaches, each output must be able to send an entering flit
 again and the ring inputs must be able to empty, which rules out a deadlock.
 Two credits per link, with two slots per ring input, are run as a variant,

@@ -283,12 +283,12 @@ an output therefore hands its mark upstream:
 
 An entering flit thus needs no particular cycle to leave, and an output that
 holds a reservation never asks again, because it has the reserved credit
-besides any mark. While a VC2 flit waits to enter at an output, that output's mark is
-released at most once before an entering flit leaves there (a handback bound
-of 1). Without the reservation, in a ring of 2 with flits waiting to enter at
-both outputs, the request of the other output marks the freed credit again
-before the waiting flit can be granted on it, and the mark passes back and
-forth for ever. The reservation never holds the mark, so the ring keeps its
+besides any mark. While a VC2 flit waits to enter at an output, that output's
+mark is released at most once before an entering flit leaves there (a
+handback bound of 1). Without the reservation, in a ring of 2 with flits
+waiting to enter at both outputs, the request of the other output marks the
+freed credit again before the waiting flit can be granted on it, and the mark
+passes back and forth for ever. The reservation never holds the mark, so the ring keeps its
 bubble, and a straight flit kept from a reserved credit waits only for an
 entering flit that has room.
 

@@ -288,9 +288,9 @@ mark is released at most once before an entering flit leaves there (a
 handback bound of 1). Without the reservation, in a ring of 2 with flits
 waiting to enter at both outputs, the request of the other output marks the
 freed credit again before the waiting flit can be granted on it, and the mark
-passes back and forth for ever. The reservation never holds the mark, so the ring keeps its
-bubble, and a straight flit kept from a reserved credit waits only for an
-entering flit that has room.
+passes back and forth for ever. The reservation never holds the mark, so the
+ring keeps its bubble, and a straight flit kept from a reserved credit waits
+only for an entering flit that has room.
 
 The request travels with the credit returns and the acknowledgement with the
 flits, so each sees the delay of its direction of the link. A port must stay

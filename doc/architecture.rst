@@ -421,8 +421,10 @@ The bubble moves one hop against the flow each time a flit uses it.
 
 In an idle ring no straight flit comes, and with one initial credit the output
 that holds the mark has no other VC2 credit. Each output stage therefore also
-tells its port whether a VC2 head waits to enter there (``enter_wait``), and
-whether the VC2 flit it grants is an entering one (``send_enter``). The inputs
+tells its port whether a VC2 head waits to enter there (``enter_wait``),
+whether the VC2 flit it grants is an entering one (``send_enter``), and
+whether a VC2 head other than the one it grants waits to enter
+(``enter_wait_other``). The inputs
 report their VC2 head's pending branches before any room check, because a head
 whose only room is the mark is never nominated (P4). An output that holds the
 mark as its only VC2 credit and sees ``enter_wait`` asks its upstream
@@ -439,10 +441,11 @@ neighbour for the mark. Four registers per output run the handoff:
    A request from downstream waits for a VC2 credit. While it waits, the last
    credit is kept from entering flits, as with the mark, unless it is reserved.
 ``reserved``
-   Our acknowledgement released the mark while ``enter_wait`` was high, and
-   that credit now belongs to the entering flits. It is kept from straight
-   flits and from requests. It clears on ``send_enter``, when ``enter_wait``
-   is low, and when the port is disabled or reset.
+   The credit freed by our acknowledgement belongs to the entering flits and
+   is kept from straight flits and from requests. The next value is
+   (``release_mark`` or (``reserved`` and not ``send_enter``)) and
+   ``enter_wait_other``. It clears when the port is disabled, enabled or
+   reset.
 
 A request is served in the cycle in which the counter, after that cycle's send
 and return, still holds a credit besides a reserved one, by setting the mark
@@ -450,8 +453,9 @@ and return, still holds a credit besides a reserved one, by setting the mark
 the flit. An output that holds the mark can always serve, because a reserved
 credit is never the mark. A send in the cycle the request arrives still sees
 the old eligibility, which the model covers as the send coming first. An
-acknowledgement that arrives with a request is taken first, so the mark is
-released and reserved, and the request waits. The ``stale`` rule is what the
+acknowledgement that arrives with a request is taken first. The request waits
+if the freed credit is reserved, and otherwise it is served on that credit in
+the same cycle and the mark stays. The ``stale`` rule is what the
 Murphi model asked for: in a ring of 2 a mark taken while the request is out
 can come back before the acknowledgement, and clearing it then would leave
 the ring without one. A stale acknowledgement releases nothing and reserves
@@ -465,21 +469,32 @@ the freed credit again before the waiting flit could be granted on it, and the
 mark passed back and forth every four cycles while no flit entered (P11). The
 entering room hint that first fixed it (``nonmark_hint``) opened the freed
 credit for one cycle only, and a spike that won the output in that cycle sent
-the mark back again (P12). The reserved credit waits for as many cycles as the
+the mark back again (P14). The reserved credit waits for as many cycles as the
 output stage needs to pick the entering flit, so the hint is removed and the
 input stages read the entering room from the port's registers alone. The
 flit leaves one cycle later than the hint allowed, and the
 ``*_in_mark_ack`` pins no longer reach the input stages.
 
+Because ``enter_wait_other`` leaves out the head granted in the cycle, a
+release in the cycle in which one entering flit leaves on another credit
+still reserves the freed credit when a second entering input waits. Take a
+ring of 2 with two credits, where the local and east inputs of (2,1) both
+have a VC2 head for north. The north output of (2,1) holds the mark and has
+asked, and its other credit returns. The acknowledgement arrives in the cycle
+in which the local head is granted on the unmarked credit. Without the
+exclusion the freed credit would be open for one cycle only, a spike could
+win the output in that cycle, and the request of (2,0) that arrives next
+would take the credit while the east head still waits.
+
 While ``reserved`` is set the output has a credit besides any mark, so it
-cannot ask, and its mark is therefore released at most once while an entering
-flit waits, which is the handback bound that the output port checker asserts.
-A straight flit kept from the reserved credit waits only for an entering flit
+cannot ask. Its mark is therefore released at most once before an entering
+flit leaves there, which is the handback bound of the interface
+specification, and the output port checker asserts it. A straight flit kept from the reserved credit waits only for an entering flit
 that has room, and the reservation never holds the mark, so the ring keeps its
 bubble and the deadlock argument of the interface specification is unchanged.
 If the waiting flit's input is disabled, its head is discarded,
-``enter_wait`` falls and the reservation clears in the next cycle, so no
-straight flit is held by a credit that nobody will use.
+``enter_wait_other`` falls and the reservation clears in the next cycle, so
+no straight flit is held by a credit that nobody will use.
 
 For example, the north outputs of (2,0) and (2,1) on a ring of 2 with one
 credit both have a response waiting to enter, and the north output of (2,1)
@@ -496,46 +511,57 @@ Handoff model
 The Murphi model ``vc2_handoff`` of ``make model`` follows the handoff cycle
 by cycle on a ring of 2 with one VC2 credit per link. Each of the two outputs
 has its credit counter, mark, ``asking``, ``stale``, ``serving`` and
-``reserved``, an entering flit and its nomination, and the request and
-acknowledgement registers. Each router's ring input holds the straight flits
-and the flits leaving the ring, of which only the head is nominated. Every
-register sits where the RTL has it: the input stage nominates from this
-cycle's registers and the output stage grants in the next cycle on the room it
-sees then, a request reaches the upstream output in the cycle after it is made
-and an acknowledgement reaches the requester in the cycle after it is served,
-and a freed slot's credit and bubble bit are counted in the cycle after the
-grant. In every cycle each output's VC2 grant may be lost to a spike, a
-straight flit and an entering flit may be granted in either order, each
-arriving flit goes straight on or leaves the ring, and a new flit may start
-to wait to enter. Between cycles the input of a waiting entering flit may be
-disabled, which discards it.
+``reserved``, two entering inputs with a flit that may wait at each and its
+nomination, and the request and acknowledgement registers. Each router's ring
+input holds the straight flits and the flits leaving the ring, of which only
+the head is nominated. Every register sits where the RTL has it: the input
+stage nominates from this cycle's registers and the output stage grants in the
+next cycle on the room it sees then, a request reaches the upstream output in
+the cycle after it is made and an acknowledgement reaches the requester in the
+cycle after it is served, and a freed slot's credit and bubble bit are counted
+in the cycle after the grant. In every cycle each output's VC2 grant may be
+lost to a spike, a straight flit and an entering flit may be granted in either
+order, the output stage may pick either nominated entering flit, and each
+arriving flit goes straight on or leaves the ring. Between cycles a new flit
+may start to wait at an entering input, and the input of a waiting entering
+flit may be disabled, which discards it.
 
 The model checks that the ring always holds a mark or a bubble in flight, that
 with one credit a second mark exists only while a request is out, that a mark
 sits only on a non-zero counter, that credits are conserved and a reserved
-credit is never the mark, and the handback bound, counted as releases of an
-output's mark while an entering flit waits there and reset when one leaves.
-From every state it reaches, each output must be able to send an entering flit
-again and the ring inputs must be able to empty, which rules out a deadlock.
-Two credits per link, with two slots per ring input, are run as a variant,
-because with one credit a straight flit never meets a reserved credit.
+credit is never the mark, and the handback bound of 1. The bound is counted per
+output as the releases of its mark while entering flits wait there, restarted
+at each entering send, where a release in the cycle of a send counts when
+another entering flit still waits. From every state it reaches, each output
+must be able to send an entering flit again and the ring inputs must be able
+to empty, which rules out a deadlock. Because the model picks freely among
+the entering inputs, it gives no bound for one flit, which waits for the
+output stage's round robin.
+
+Two variants must pass. With two credits per link a straight flit can meet a
+reserved credit, and a release can fall in the cycle of an entering send. With
+an acknowledgement one cycle slower than the request, an acknowledgement and
+a request can reach an output in the same cycle, also with no flit waiting.
 
 The model leaves out the spike VCs themselves, the input and bank choice of the
-allocator, more than one entering input per output, links longer than the die
-link, port disables and resets while VC2 is busy, and rings of 3 or more.
+allocator, links longer than the die link apart from the slow acknowledgement,
+port disables and resets while VC2 is busy, rings of 3 or more, and any wait
+of a flit leaving the ring, which always leaves in the cycle it is nominated.
 Its adversary is stronger than the RTL's round robins, since a VC2 grant may
 be lost in every cycle, so it shows that entry waits only for the output
 stage, not that the output stage picks VC2 within a bound.
 
-Two variants must fail. They are deliberate test bugs applied to copies of the
-model by the run script.
+Three variants must fail. They are deliberate test bugs applied to copies of
+the model by the run script.
 
-===============  ===============================================  ================
-Variant          Change                                           Expected failure
-===============  ===============================================  ================
-``no_reserve``   No reservation and no room hint, as before P11   Handback bound
-``hint_only``    The room hint of P11 without the reservation     Handback bound
-===============  ===============================================  ================
+=================  ==================================================  ================
+Variant            Change                                              Expected failure
+=================  ==================================================  ================
+``no_reserve``     No reservation and no room hint, as before P11      Handback bound
+``hint_only``      The room hint of P11 without the reservation        Handback bound
+``send_clears``    Two credits, and every entering send ends the       Handback bound
+                   reservation, also one in the cycle of the release
+=================  ==================================================  ================
 
 Local port
 ----------

@@ -338,7 +338,7 @@ register-file macros, and the router is built from slices. The changed plan was
 reviewed twice by reviewers who had no part in it, the second time against the
 architecture as written here, before the RTL. Rows P1 to P5 come from the
 first review, P6 to P9 from the second, P10 and P11 from the tests of the
-RTL, and P12 from the known issues of the fix of P11.
+RTL, and P14 from the known issues of the fix of P11.
 
 .. list-table::
    :header-rows: 1
@@ -475,8 +475,8 @@ RTL, and P12 from the known issues of the fix of P11.
        bound and hint assertions of ``fa_output_port_chk``. On a copy of the
        tree with the hint reduced to ``cred_nonmark`` (a deliberate test bug),
        ``router.vc2_mark_handback`` seed 1 stopped at cycle 323 on the
-       handback bound of the north output. P12 replaces the hint.
-   * - P12
+       handback bound of the north output. P14 replaces the hint.
+   * - P14
      - The hint of P11 lets a flit waiting to enter leave on the freed credit
        only in the one cycle after the acknowledgement. Take the ring of 2 of
        P11 with one credit, a response waiting at the east input of (2,1) and
@@ -493,21 +493,50 @@ RTL, and P12 from the known issues of the fix of P11.
        worst path of the slice synthesis.
      - Livelock
      - The credit freed by the acknowledgement is reserved for the entering
-       flits of that output until one of them leaves there, no VC2 flit waits
-       to enter there any more or the port is disabled. Straight flits and
-       requests cannot take it, and a request that arrives with the
-       acknowledgement waits. The hint is removed. The mark of an output is
-       released at most once while a flit waits to enter there (a handback
-       bound of 1).
-     - ``make model`` (``vc2_handoff`` with one and two credits, and its
-       variants without the reservation, with and without the hint, must
-       exceed the handback bound), ``router.vc2_entry_saturated`` and
-       ``torus.vc2_entry_saturated`` (rings of 2 and 3 with one VC2 credit,
-       VC2 flits entering at every tile while every spike VC of those outputs
-       is saturated, long enough for many handoffs, every remote access
-       completing), and the handback bound of 1 in ``fa_output_port_chk``.
-       The two tests, the bound and the reservation are being added to the
-       RTL and the testbenches.
+       flits of that output. Straight flits and requests cannot take it. The
+       output keeps the reservation after a cycle if its mark was released in
+       that cycle, or it held the reservation and no entering flit left, and
+       if an entering flit other than the one granted in that cycle still
+       waits. A request that arrives with the acknowledgement waits only if
+       the freed credit was reserved. The hint is removed. While entering
+       flits wait at an output, its mark is released at most once before one
+       of them leaves there (a handback bound of 1 per output).
+
+       An independent review of the first text of this change found three
+       faults, fixed in the specification, the architecture and the model
+       before the RTL was built. The two documents disagreed on a release in
+       the cycle in which an entering flit leaves on another credit. In a
+       ring of 2 with two credits, where the local and east inputs of (2,1)
+       both have a VC2 head for north, the acknowledgement reached the north
+       output in the cycle in which the local head was granted on the
+       unmarked credit. The architecture and the model did not reserve the
+       freed credit, a spike could win the output in the next cycle, the
+       request of (2,0) took the credit, and the mark of (2,1) was released a
+       second time while the east head waited. The reservation now counts
+       every entering flit other than the one granted in the cycle, which the
+       output stage supplies, and the model has two entering inputs per
+       output. Its ``send_clears`` variant, with the old rule, exceeds the
+       bound. Second, the specification said that a request arriving with the
+       acknowledgement always waits. With nothing waiting to enter (the
+       entering input disabled meanwhile) that request would wait for a
+       credit the output does not have, and the downstream flit would hang in
+       an idle ring. Such a request is now served on the freed credit in the
+       same cycle, and the serving rule leaves a reserved credit alone. Third,
+       the model sent both messages from one neighbour, which cannot serve and
+       ask in the same cycle, so an acknowledgement and a request never
+       reached an output together. The ``slow_ack`` variant delays the
+       acknowledgement by one cycle and must pass.
+     - ``make model`` (``vc2_handoff`` with one and two credits and with the
+       slow acknowledgement, and its variants without the reservation, with
+       and without the hint, and with the reservation ended by any entering
+       send, must exceed the handback bound), ``router.vc2_entry_saturated``
+       and ``torus.vc2_entry_saturated`` (rings of 2 and 3 with one VC2
+       credit, VC2 flits entering at every tile while every spike VC of those
+       outputs is saturated, long enough for many handoffs, every remote
+       access completing), and the reservation and handback bound assertions
+       of ``fa_output_port_chk``. The model leaves out rings of 3, links
+       longer than one cycle apart from the slow acknowledgement, and any
+       wait of a flit leaving the ring, which it lets leave at once.
 
 Formal proofs
 -------------

@@ -265,27 +265,38 @@ an output therefore hands its mark upstream:
   returns, not counting a reserved credit. If it holds the mark it keeps it,
   otherwise it marks that credit.
   It then pulses ``*_out_mark_ack``. From the request until it is served, the
-  output keeps its last VC2 credit from entering flits as if it were marked.
+  output keeps its last VC2 credit from entering flits as if it were marked,
+  unless it is reserved.
 * The acknowledgement on ``*_in_mark_ack`` clears the requesting output's mark,
   unless the mark changed while the request was out: a straight flit took it,
   a bubble arrived at that output, or the output served a request itself. The
   output then keeps whatever mark it holds and asks again if it still needs to.
-* If a VC2 flit still waits to enter when the acknowledgement clears the mark,
-  the freed credit is reserved for the entering flits of that output. Neither
-  straight flits nor requests may take it. The reservation ends when an
-  entering flit leaves on that output, when no VC2 flit waits to enter there
-  any more (its input was disabled) or when the port is disabled. An
+* The credit freed by the acknowledgement can be reserved for the entering
+  flits of that output, and neither straight flits nor requests may take a
+  reserved credit. An output holds a reservation after a cycle if its mark was
+  released in that cycle, or it held the reservation and no entering flit left
+  there, and if a VC2 flit other than the one that left in that cycle still
+  waits to enter there.
+  The reservation therefore ends when an entering flit leaves, when no VC2
+  flit waits to enter any more (its input was disabled) or when the port is
+  disabled, and a release in the cycle in which one entering flit leaves on
+  another credit is reserved for the flits that still wait. An
   acknowledgement and a request that arrive in the same cycle are taken in
-  that order, so the request waits for another credit.
+  that order. The request waits only if the freed credit was reserved,
+  otherwise it is served on that credit in the same cycle.
 * A port ignores mark requests and acknowledgements while it is disabled, and
   disabling it clears its mark, its reservation and any request it sent or
   serves.
 
 An entering flit thus needs no particular cycle to leave, and an output that
 holds a reservation never asks again, because it has the reserved credit
-besides any mark. While a VC2 flit waits to enter at an output, that output's
-mark is released at most once before an entering flit leaves there (a
-handback bound of 1). Without the reservation, in a ring of 2 with flits
+besides any mark. While VC2 flits wait to enter at an output, its mark is
+released at most once before one of them leaves there, where a release in the
+cycle in which one leaves counts for those that still wait (a handback bound
+of 1). The bound is per output. Which of several waiting flits takes the
+reserved credit is up to the output's round robin, so a flit can see more than
+one handoff while flits of other entering inputs go first. Without the
+reservation, in a ring of 2 with flits
 waiting to enter at both outputs, the request of the other output marks the
 freed credit again before the waiting flit can be granted on it, and the mark
 passes back and forth for ever. The reservation never holds the mark, so the

@@ -125,8 +125,13 @@ handoff_variant() {
   check "vc2_handoff_$1" "$build/vc2_handoff_$1.m" "$3"
 }
 
-# Two credits per link, where a straight flit can meet a reserved credit
+# Two credits per link, where a straight flit can meet a reserved credit and
+# a release can fall in the cycle of an entering send
 handoff_variant credits2 's/^  Credits: 1;/  Credits: 2;/' ""
+
+# An acknowledgement one cycle slower than the request, so that both can reach
+# an output in one cycle
+handoff_variant slow_ack 's/^  SlowAck: false;/  SlowAck: true;/' ""
 
 # No reservation and no room hint: the mark passes to and fro while both
 # outputs have a flit waiting to enter
@@ -135,6 +140,12 @@ handoff_variant no_reserve 's/^  Reserve: true;/  Reserve: false;/' 'invariant "
 # The room hint without the reservation: a spike that wins the output in the
 # one cycle after the release lets the freed credit go back downstream
 handoff_variant hint_only 's/^  Reserve: true;/  Reserve: false;/; s/^  Hint: false;/  Hint: true;/' \
+  'invariant "handback bound" failed'
+
+# Any entering send ends the reservation: a release in the cycle of a send on
+# another credit frees a credit that the next request takes while a second
+# entering flit still waits
+handoff_variant send_clears 's/^  Credits: 1;/  Credits: 2;/; s/^  SendClears: false;/  SendClears: true;/' \
   'invariant "handback bound" failed'
 
 echo "$passed passed, $failed failed"

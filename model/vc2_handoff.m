@@ -1,4 +1,5 @@
 -- VC2 mark handoff on a ring of 2, cycle by cycle, with one VC2 credit per link
+-- and two entering inputs per output
 
 const
   -- false leaves the credit freed by an acknowledgement open to a request
@@ -7,17 +8,25 @@ const
   -- true lets the input stage count a mark released by a fresh acknowledgement
   -- as room for an entering flit
   Hint: false;
+  -- true ends the reservation on any entering send, also one in the cycle of
+  -- the release or one that leaves another entering flit waiting
+  SendClears: false;
+  -- true delays every acknowledgement by one more cycle than the request
+  SlowAck: false;
   -- false keeps every entering flit until it is sent
   Discard: true;
 
   Credits: 1;
-  -- releases of the mark while an entering flit waits at that output
+  Entering: 2;
+  -- releases of an output's mark while entering flits wait there, between two
+  -- entering sends
   HandbackBound: 1;
 
 type
   Port: 0..1;
   CreditCount: 0..Credits;
   SlotIdx: 0..Credits-1;
+  Source: 0..Entering-1;
 
   -- output r sends to the ring input of router 1-r
   Output: record
@@ -27,14 +36,17 @@ type
     stale: boolean;
     serving: boolean;
     reserved: boolean;
-    -- a VC2 flit waits to enter the ring here, and its nomination
-    enter: boolean;
-    enter_nom: boolean;
+    -- a VC2 flit waits to enter the ring here at each entering input, and
+    -- its nomination
+    enter: array [Source] of boolean;
+    enter_nom: array [Source] of boolean;
     entered: boolean;
     releases: 0..HandbackBound+1;
-    -- link register, acknowledgement register and request register
+    -- link register, acknowledgement register and request register, and the
+    -- extra acknowledgement stage of the slow variant
     link: boolean;
     ack: boolean;
+    ack_late: boolean;
     req: boolean;
   end;
 
@@ -59,6 +71,28 @@ var
 function Other(r: Port): Port;
 begin
   return 1 - r;
+end;
+
+function Waiting(r: Port): boolean;
+begin
+  return exists s: Source do out[r].enter[s] endexists;
+end;
+
+-- the acknowledgement as the requester sees it
+function AckIn(r: Port): boolean;
+begin
+  if SlowAck then return out[Other(r)].ack_late; end;
+  return out[Other(r)].ack;
+end;
+
+-- The entering input picked is the nominated one, or either if both are
+function PickMatters(r: Port; e: Source): boolean;
+begin
+  if forall f: Source do out[r].enter_nom[f] endforall then return true; end;
+  if exists f: Source do out[r].enter_nom[f] endexists then
+    return out[r].enter_nom[e];
+  end;
+  return e = 0;
 end;
 
 -- Room by this cycle's registers
@@ -103,12 +137,15 @@ startstate "ports enabled"
     out[r].stale := false;
     out[r].serving := false;
     out[r].reserved := false;
-    out[r].enter := false;
-    out[r].enter_nom := false;
+    for s: Source do
+      out[r].enter[s] := false;
+      out[r].enter_nom[s] := false;
+    end;
     out[r].entered := false;
     out[r].releases := 0;
     out[r].link := false;
     out[r].ack := false;
+    out[r].ack_late := false;
     out[r].req := false;
     slot[r].count := 0;
     undefine slot[r].straight;
@@ -119,15 +156,20 @@ startstate "ports enabled"
 end;
 
 -- One clock cycle of both routers. The spikes competing for each output, the
--- route of each arriving flit and the arrival of new entering flits are free.
-ruleset choice0: Choice; choice1: Choice; new0: boolean; new1: boolean;
+-- entering input it picks and the route of each arriving flit are free. The
+-- guard keeps one copy of the rules that differ only in a choice that does
+-- not matter in this state.
+ruleset choice0: Choice; choice1: Choice; pick0: Source; pick1: Source;
         straight0: boolean; straight1: boolean do
   rule "cycle"
-    true
+    PickMatters(0, pick0) & PickMatters(1, pick1)
+    & (out[0].link | !straight0) & (out[1].link | !straight1)
   ==>
   var
     choice: array [Port] of Choice;
-    new_flit: array [Port] of boolean;
+    pick: array [Port] of Source;
+    nominated: array [Port] of boolean;
+    others_wait: array [Port] of boolean;
     goes_straight: array [Port] of boolean;
     enter_room: array [Port] of boolean;
     straight_room: array [Port] of boolean;
@@ -149,11 +191,12 @@ ruleset choice0: Choice; choice1: Choice; new0: boolean; new1: boolean;
     next_slot: array [Port] of Slot;
     s: Port;
     n: Port;
+    sent: boolean;
   begin
     choice[0] := choice0;
     choice[1] := choice1;
-    new_flit[0] := new0;
-    new_flit[1] := new1;
+    pick[0] := pick0;
+    pick[1] := pick1;
     goes_straight[0] := straight0;
     goes_straight[1] := straight1;
 
@@ -166,24 +209,29 @@ ruleset choice0: Choice; choice1: Choice; new0: boolean; new1: boolean;
 
     -- Output stages, on last cycle's nominations and this cycle's room. The
     -- flit straight on at output r waits in the slot filled by the other output.
+    -- The entering input granted is the one picked, if it is nominated.
     for r: Port do
       s := Other(r);
+      nominated[r] := out[r].enter_nom[pick[r]];
       send_straight[r] := false;
       send_enter[r] := false;
       leave[r] := false;
       if slot[s].count > 0 & slot[s].nom then
         if slot[s].straight[0] then
           if straight_room[r] & (choice[r] = StraightFirst
-              | (choice[r] = EnterFirst & !(out[r].enter_nom & enter_room[r]))) then
+              | (choice[r] = EnterFirst & !(nominated[r] & enter_room[r]))) then
             send_straight[r] := true;
           end;
         else
           leave[r] := true;
         end;
       end;
-      if out[r].enter_nom & enter_room[r] & !send_straight[r] & choice[r] != Lost then
+      if nominated[r] & enter_room[r] & !send_straight[r] & choice[r] != Lost then
         send_enter[r] := true;
       end;
+      others_wait[r] := exists e: Source do
+        out[r].enter[e] & !(send_enter[r] & e = pick[r])
+      endexists;
     end;
 
     -- Output ports
@@ -203,14 +251,18 @@ ruleset choice0: Choice; choice1: Choice; new0: boolean; new1: boolean;
       give[r] := slot[r].credit & slot[r].bubble;
       assert !(out[r].serving & out[n].req) "second request in flight";
       serving[r] := out[r].serving | out[n].req;
-      assert !out[n].ack | out[r].asking "acknowledgement without request";
-      ask[r] := out[r].enter & out[r].mark & out[r].count = 1 & !out[r].asking
+      assert !AckIn(r) | out[r].asking "acknowledgement without request";
+      ask[r] := Waiting(r) & out[r].mark & out[r].count = 1 & !out[r].asking
                 & !serving[r] & !take[r];
-      due[r] := out[n].ack & out[r].asking & !out[r].stale;
+      due[r] := AckIn(r) & out[r].asking & !out[r].stale;
 
       if Reserve then
         release[r] := due[r] & !take[r] & !give[r];
-        hold[r] := out[r].enter & !send_enter[r] & (out[r].reserved | release[r]);
+        if SendClears then
+          hold[r] := Waiting(r) & !send_enter[r] & (out[r].reserved | release[r]);
+        else
+          hold[r] := others_wait[r] & (release[r] | (out[r].reserved & !send_enter[r]));
+        end;
         if hold[r] then
           serve[r] := serving[r] & after > 1;
         else
@@ -225,7 +277,7 @@ ruleset choice0: Choice; choice1: Choice; new0: boolean; new1: boolean;
       next_out[r].count := after;
       next_out[r].mark := give[r] | serve[r] | (out[r].mark & !take[r] & !release[r]);
       next_out[r].serving := serving[r] & !serve[r];
-      next_out[r].asking := ask[r] | (out[r].asking & !out[n].ack);
+      next_out[r].asking := ask[r] | (out[r].asking & !AckIn(r));
       if ask[r] then
         next_out[r].stale := give[r];
       elsif out[r].asking then
@@ -234,20 +286,27 @@ ruleset choice0: Choice; choice1: Choice; new0: boolean; new1: boolean;
       next_out[r].reserved := hold[r];
       next_out[r].req := ask[r];
       next_out[r].ack := serve[r];
+      next_out[r].ack_late := SlowAck & out[r].ack;
       next_out[r].link := send_straight[r] | send_enter[r];
 
-      -- Handbacks while a flit waits, counted until an entering flit leaves
-      if !out[r].enter | send_enter[r] then
+      -- Releases while flits wait, counted from the last entering send. A
+      -- release in the cycle of a send counts for the flits still waiting.
+      if !others_wait[r] then
         next_out[r].releases := 0;
+      elsif send_enter[r] then
+        next_out[r].releases := release[r] ? 1 : 0;
       elsif release[r] & out[r].releases <= HandbackBound then
         next_out[r].releases := out[r].releases + 1;
       end;
 
-      -- Input stage, a cycle ahead of the grant. The entering flit granted now
+      -- Input stages, a cycle ahead of the grant. The entering flit granted now
       -- leaves, and its nomination made in this cycle is ignored.
       room_hint[r] := enter_room[r] | (Hint & due[r] & !out[r].serving);
-      next_out[r].enter := (out[r].enter & !send_enter[r]) | (!out[r].enter & new_flit[r]);
-      next_out[r].enter_nom := out[r].enter & !send_enter[r] & room_hint[r];
+      for e: Source do
+        sent := send_enter[r] & e = pick[r];
+        next_out[r].enter[e] := out[r].enter[e] & !sent;
+        next_out[r].enter_nom[e] := out[r].enter[e] & !sent & room_hint[r];
+      end;
       next_out[r].entered := send_enter[r];
     end;
 
@@ -288,13 +347,23 @@ ruleset choice0: Choice; choice1: Choice; new0: boolean; new1: boolean;
   end;
 end;
 
--- The input of an entering flit is disabled, and the flit is discarded
-ruleset r: Port do
-  rule "entering flit discarded"
-    Discard & out[r].enter
+-- A new flit starts to wait to enter, and is nominated from the next cycle
+ruleset r: Port; e: Source do
+  rule "entering flit arrives"
+    !out[r].enter[e]
   ==>
-    out[r].enter := false;
-    out[r].enter_nom := false;
+    out[r].enter[e] := true;
+  end;
+end;
+
+-- The input of an entering flit is disabled, and the flit is discarded
+ruleset r: Port; e: Source do
+  rule "entering flit discarded"
+    Discard & out[r].enter[e]
+  ==>
+    out[r].enter[e] := false;
+    out[r].enter_nom[e] := false;
+    if !Waiting(r) then out[r].releases := 0; end;
   end;
 end;
 

@@ -189,7 +189,6 @@ module fa_formal_alloc
     if (o < 2) begin : g_stage
       assign out[o].cred_avail   = cred_avail_in[o];
       assign out[o].cred_nonmark = cred_nonmark_in[o];
-      assign out[o].nonmark_hint = cred_nonmark_in[o];
       assign out[o].mark_last    = mark_last_in[o];
 
       fa_alloc_out #(
@@ -208,7 +207,6 @@ module fa_formal_alloc
       assign out[o].cred_avail   = '0;
       assign out[o].cred_nonmark = 1'b0;
       assign out[o].mark_last    = 1'b0;
-      assign out[o].nonmark_hint = 1'b0;
       assign grant[o].grant      = '0;
       assign grant[o].mark       = 1'b0;
     end

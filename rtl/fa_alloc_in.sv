@@ -95,7 +95,7 @@ module fa_alloc_in
   // needs no VC2 credit and sees no mark
   logic      [NumSlots-1:0][NumTorus-1:0] vc1;
   logic      [NumTorus-1:0][  NumVcs-1:0] cred_avail;
-  logic      [NumTorus-1:0]               nonmark_hint;
+  logic      [NumTorus-1:0]               cred_nonmark;
   port_vec_t                              grant_mark;
   // verilator lint_on UNUSEDSIGNAL
   logic                                   vc2_resp;
@@ -113,7 +113,7 @@ module fa_alloc_in
 
   for (genvar o = 0; o < NumTorus; o++) begin : g_out
     assign cred_avail[o]   = out[o].cred_avail;
-    assign nonmark_hint[o] = out[o].nonmark_hint;
+    assign cred_nonmark[o] = out[o].cred_nonmark;
   end
 
   for (genvar o = 0; o < NumPorts; o++) begin : g_grant
@@ -128,7 +128,7 @@ module fa_alloc_in
     if (mgmt_continues(PortWidth'(PortId), PortWidth'(o))) begin : g_straight
       assign vc2_room[o] = cred_avail[o][Vc2];
     end else begin : g_enter
-      assign vc2_room[o] = nonmark_hint[o];
+      assign vc2_room[o] = cred_nonmark[o];
     end
   end
 

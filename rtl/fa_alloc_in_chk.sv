@@ -27,7 +27,7 @@ module fa_alloc_in_chk
     input logic                                         vc2_resp,
     input logic                                         port_on,
     input logic            [NumTorus-1:0][  NumVcs-1:0] cred_avail,
-    input logic            [NumTorus-1:0]               nonmark_hint,
+    input logic            [NumTorus-1:0]               cred_nonmark,
     input logic                                         ej_room,
     input logic                                         mq_room,
     input logic            [NumPorts-1:0]               granted,
@@ -54,7 +54,7 @@ module fa_alloc_in_chk
       end else if (mgmt_continues(PortWidth'(PortId), PortWidth'(out_port))) begin
         return cred_avail[out_port][Vc2];
       end else begin
-        return nonmark_hint[out_port];
+        return cred_nonmark[out_port];
       end
     end else if (out_port == PortLocal) begin
       return ej_room;

@@ -215,25 +215,34 @@ module fa_alloc_out
   logic [VcWidth-1:0] send_vc;
   logic               grant_mark;
   logic               enter_wait;
+  logic               enter_wait_other;
+  logic               send_enter;
 
   assign send_vc    = {vc_grant[Vc2], vc_grant[Vc1]};
   assign grant_mark = granted[Straight] && vc_grant[Vc2] && mark_last;
 
+  // Entering VC2 heads, and those besides the one granted in this cycle
+  assign send_enter = vc_grant[Vc2] && !granted[Straight];
+
   always_comb begin
-    enter_wait = 1'b0;
+    enter_wait       = 1'b0;
+    enter_wait_other = 1'b0;
     for (int i = 0; i < NumPorts; i++) begin
       if (i != PortId && !mgmt_continues(PortWidth'(i), PortWidth'(PortId))) begin
-        enter_wait = enter_wait || vc2_wait[i];
+        enter_wait       = enter_wait || vc2_wait[i];
+        enter_wait_other = enter_wait_other || (vc2_wait[i] && !(send_enter && granted[i]));
       end
     end
   end
 
-  assign grant.grant    = granted;
-  assign grant.mark     = grant_mark;
-  assign out.send_valid = any_grant;
-  assign out.send_vc    = send_vc;
-  assign out.send_flit  = send_flit;
-  assign out.enter_wait = enter_wait;
+  assign grant.grant          = granted;
+  assign grant.mark           = grant_mark;
+  assign out.send_valid       = any_grant;
+  assign out.send_vc          = send_vc;
+  assign out.send_flit        = send_flit;
+  assign out.enter_wait       = enter_wait;
+  assign out.enter_wait_other = enter_wait_other;
+  assign out.send_enter       = send_enter;
 
   // Pointers, moved on a grant only
   always_ff @(posedge clk) begin

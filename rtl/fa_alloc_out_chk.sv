@@ -16,10 +16,10 @@ module fa_alloc_out_chk
     input logic [   NumVcs-1:0]                cred_avail,
     input logic                                cred_nonmark,
     input logic                                mark_last,
-    input logic [ NumBanks-1:0]                named       [NumPorts],
-    input logic [ NumBanks-1:0][  VcWidth-1:0] nom_vc      [NumPorts],
-    input logic [ NumBanks-1:0][SlotWidth-1:0] nom_slot    [NumPorts],
-    input logic [ NumBanks-1:0][FlitWidth-1:0] nom_flit    [NumPorts],
+    input logic [ NumBanks-1:0]                named           [NumPorts],
+    input logic [ NumBanks-1:0][  VcWidth-1:0] nom_vc          [NumPorts],
+    input logic [ NumBanks-1:0][SlotWidth-1:0] nom_slot        [NumPorts],
+    input logic [ NumBanks-1:0][FlitWidth-1:0] nom_flit        [NumPorts],
     input logic [ NumPorts-1:0]                vc2_wait,
     input logic [ NumPorts-1:0]                granted,
     input logic                                grant_mark,
@@ -27,8 +27,10 @@ module fa_alloc_out_chk
     input logic [  VcWidth-1:0]                send_vc,
     input logic [FlitWidth-1:0]                send_flit,
     input logic                                enter_wait,
+    input logic                                enter_wait_other,
+    input logic                                send_enter,
     input logic [   NumVcs-1:0]                vc_mask,
-    input logic [ NumPorts-1:0]                input_mask  [  NumVcs],
+    input logic [ NumPorts-1:0]                input_mask      [  NumVcs],
     input logic [   NumVcs-1:0]                vc_hot
 );
 
@@ -166,6 +168,27 @@ module fa_alloc_out_chk
   a_enter_wait :
   assert property (@(posedge clk) disable iff (!rst_n) enter_wait == wait_expected);
 
+  // Entering VC2 grant, and the heads that still wait besides it
+  logic enter_expected;
+  logic other_expected;
+
+  assign enter_expected = send_valid && send_vc == VcWidth'(Vc2) && !granted[Straight];
+
+  always_comb begin
+    other_expected = 1'b0;
+    for (int i = 0; i < NumPorts; i++) begin
+      logic entering;
+      entering = i != PortId && !mgmt_continues(PortWidth'(i), PortWidth'(PortId));
+      if (entering && vc2_wait[i] && !(enter_expected && granted[i])) other_expected = 1'b1;
+    end
+  end
+
+  a_send_enter :
+  assert property (@(posedge clk) disable iff (!rst_n) send_enter == enter_expected);
+
+  a_enter_wait_other :
+  assert property (@(posedge clk) disable iff (!rst_n) enter_wait_other == other_expected);
+
   // Pointers move past the grant, and only on a grant
   logic [NumVcs-1:0][NumPorts-1:0] input_pointer;
 
@@ -224,25 +247,27 @@ bind fa_alloc_out fa_alloc_out_chk #(
     .PortId    (PortId),
     .SlotsPerVc(SlotsPerVc)
 ) u_alloc_out_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .port_en     (cfg.port_en),
-    .tok_valid   (tok.valid[PortId]),
-    .cred_avail  (cred_avail),
-    .cred_nonmark(cred_nonmark),
-    .mark_last   (mark_last),
-    .named       (named),
-    .nom_vc      (nom_vc),
-    .nom_slot    (nom_slot),
-    .nom_flit    (nom_flit),
-    .vc2_wait    (vc2_wait),
-    .granted     (grant.grant),
-    .grant_mark  (grant.mark),
-    .send_valid  (out.send_valid),
-    .send_vc     (out.send_vc),
-    .send_flit   (out.send_flit),
-    .enter_wait  (out.enter_wait),
-    .vc_mask     (vc_mask),
-    .input_mask  (input_mask),
-    .vc_hot      (vc_hot)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .port_en         (cfg.port_en),
+    .tok_valid       (tok.valid[PortId]),
+    .cred_avail      (cred_avail),
+    .cred_nonmark    (cred_nonmark),
+    .mark_last       (mark_last),
+    .named           (named),
+    .nom_vc          (nom_vc),
+    .nom_slot        (nom_slot),
+    .nom_flit        (nom_flit),
+    .vc2_wait        (vc2_wait),
+    .granted         (grant.grant),
+    .grant_mark      (grant.mark),
+    .send_valid      (out.send_valid),
+    .send_vc         (out.send_vc),
+    .send_flit       (out.send_flit),
+    .enter_wait      (out.enter_wait),
+    .enter_wait_other(out.enter_wait_other),
+    .send_enter      (out.send_enter),
+    .vc_mask         (vc_mask),
+    .input_mask      (input_mask),
+    .vc_hot          (vc_hot)
 );

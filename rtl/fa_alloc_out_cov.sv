@@ -8,14 +8,16 @@ module fa_alloc_out_cov
 ) (
     input logic                             clk,
     input logic                             rst_n,
-    input logic [NumBanks-1:0]              named     [NumPorts],
-    input logic [NumBanks-1:0][VcWidth-1:0] nom_vc    [NumPorts],
+    input logic [NumBanks-1:0]              named       [NumPorts],
+    input logic [NumBanks-1:0][VcWidth-1:0] nom_vc      [NumPorts],
     input logic [NumPorts-1:0]              granted,
     input logic [NumPorts-1:0]              vc2_wait,
     input logic                             grant_mark,
     input logic                             send_valid,
     input logic [ VcWidth-1:0]              send_vc,
-    input logic                             enter_wait
+    input logic                             enter_wait,
+    input logic [  NumVcs-1:0]              cred_avail,
+    input logic                             cred_nonmark
 );
 
   default clocking cb @(posedge clk);
@@ -102,6 +104,12 @@ module fa_alloc_out_cov
   `FA_COVER(c_vc2_two_nominations, $countones(vc2_nominee) >= 2)
   `FA_COVER(c_vc2_wait_while_straight, enter_wait && grant_mark)
 
+  // Only the reserved credit is left, so a straight VC2 nomination waits
+  localparam int unsigned Straight = int'(opposite_port(PortWidth'(PortId)));
+
+  `FA_COVER(c_vc2_straight_held_by_reserve,
+            vc2_nominee[Straight] && !cred_avail[Vc2] && cred_nonmark)
+
   `undef FA_COVER
 
 endmodule
@@ -109,14 +117,16 @@ endmodule
 bind fa_alloc_out fa_alloc_out_cov #(
     .PortId(PortId)
 ) u_alloc_out_cov (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .named     (named),
-    .nom_vc    (nom_vc),
-    .granted   (grant.grant),
-    .vc2_wait  (vc2_wait),
-    .grant_mark(grant.mark),
-    .send_valid(out.send_valid),
-    .send_vc   (out.send_vc),
-    .enter_wait(out.enter_wait)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .named       (named),
+    .nom_vc      (nom_vc),
+    .granted     (grant.grant),
+    .vc2_wait    (vc2_wait),
+    .grant_mark  (grant.mark),
+    .send_valid  (out.send_valid),
+    .send_vc     (out.send_vc),
+    .enter_wait  (out.enter_wait),
+    .cred_avail  (out.cred_avail),
+    .cred_nonmark(out.cred_nonmark)
 );

@@ -8,11 +8,11 @@ interface fa_out_if;
   logic                 cred_nonmark;
   logic                 mark_last;
 
-  // Room for an entering flit as the input stages see it
-  logic                 nonmark_hint;
-
-  // A VC2 flit waits to enter the ring here, driven by the output stage
+  // VC2 flits entering the ring here, driven by the output stage: one waits,
+  // one other than the granted one waits, and the granted flit enters
   logic                 enter_wait;
+  logic                 enter_wait_other;
+  logic                 send_enter;
 
   // Granted flit, driven by the output stage
   logic                 send_valid;
@@ -23,8 +23,9 @@ interface fa_out_if;
       output cred_avail,
       output cred_nonmark,
       output mark_last,
-      output nonmark_hint,
       input enter_wait,
+      input enter_wait_other,
+      input send_enter,
       input send_valid,
       input send_vc,
       input send_flit
@@ -35,15 +36,17 @@ interface fa_out_if;
       input cred_nonmark,
       input mark_last,
       output enter_wait,
+      output enter_wait_other,
+      output send_enter,
       output send_valid,
       output send_vc,
       output send_flit
   );
 
   // An output slice shows its credit state
-  modport slice(output cred_avail, output cred_nonmark, output mark_last, output nonmark_hint);
+  modport slice(output cred_avail, output cred_nonmark, output mark_last);
 
   // Room as the input stages and the flush unit see it
-  modport hint(input cred_avail, input nonmark_hint);
+  modport hint(input cred_avail, input cred_nonmark);
   modport flush(input cred_avail);
 endinterface

@@ -3,6 +3,7 @@
 // the port is enabled and keep them at zero while it is disabled. When the mark
 // is our only VC2 credit and a flit waits to enter, we ask the upstream output of
 // the ring to mark a credit of its own and drop ours on its acknowledgement.
+// While entering flits still wait, the credit it frees stays reserved for them.
 
 module fa_output_port
   import fa_pkg::*;
@@ -51,6 +52,8 @@ module fa_output_port
   logic                                           ask;
   logic                                           ack_due;
   logic                                           release_mark;
+  logic                                           reserved_q;
+  logic                                           hold;
   logic                                           ask_req_q;
   logic                                           link_ack;
 
@@ -64,20 +67,18 @@ module fa_output_port
   assign dateline     = is_dateline(cfg, PortWidth'(PortId));
   assign up_live      = live && cfg.port_en[Upstream];
 
-  // Credit state
+  // Credit state. A reserved credit is open to entering flits only, and a
+  // credit promised to a request we serve is kept from them like the mark.
   for (genvar v = 0; v < NumVcs; v++) begin : g_avail
-    assign out.cred_avail[v] = (count[v] != '0);
+    if (v == Vc2) begin : g_vc2
+      assign out.cred_avail[v] = count[v] > CreditWidth'(reserved_q);
+    end else begin : g_spike
+      assign out.cred_avail[v] = (count[v] != '0);
+    end
   end
-  // A credit promised to a request we serve is kept from entering flits like the mark
-  assign out.cred_nonmark = (count[Vc2] != '0) &&
-      !((mark || serving_q) && count[Vc2] == CreditWidth'(1));
-  assign out.mark_last = mark && count[Vc2] == CreditWidth'(1);
-
-  // The input stages nominate from this a cycle ahead of the grant. In a ring of
-  // 2 the other output's request can arrive in the cycle after our release and
-  // promise the freed credit again, so the hint counts the released mark from
-  // the acknowledgement on. Without it the mark passes to and fro for ever.
-  assign out.nonmark_hint = out.cred_nonmark || (ack_due && !serving_q);
+  assign out.cred_nonmark = reserved_q || ((count[Vc2] != '0) &&
+      !((mark || serving_q) && count[Vc2] == CreditWidth'(1)));
+  assign out.mark_last = mark && count[Vc2] == CreditWidth'(1) + CreditWidth'(reserved_q);
 
   // Link register source
   always_comb begin
@@ -109,44 +110,52 @@ module fa_output_port
     end
   end
 
-  assign take_mark = spend[Vc2] && out.mark_last;
+  assign take_mark = spend[Vc2] && out.mark_last && !out.send_enter;
   assign give_mark = refill[Vc2] && link.bubble;
   assign vc2_next = count[Vc2] + CreditWidth'(refill[Vc2]) - CreditWidth'(spend[Vc2]);
-
-  // Mark handoff. A request from downstream is served as soon as a VC2 credit is
-  // left after this cycle: we keep the mark if we hold it, or mark that credit.
-  assign serving = serving_q || (live && link.mark_req);
-  assign serve = serving && (vc2_next != '0);
 
   // Our own request stays out until the acknowledgement. If our mark was taken,
   // joined by a bubble or reused to serve meanwhile (stale), the acknowledgement
   // must not drop it, because in a ring of 2 the mark can come back to us.
-  assign ask = up_live && out.enter_wait && out.mark_last && !asking_q && !serving && !take_mark;
+  assign ask = up_live && out.enter_wait && mark && count[Vc2] == CreditWidth'(1) &&
+      !asking_q && !serving && !take_mark;
   assign ack_due = up_live && up.mark_ack && asking_q && !stale_q;
-  assign release_mark = ack_due && !take_mark && !give_mark && !serve;
+  assign release_mark = ack_due && !take_mark && !give_mark;
+
+  // Reservation for the entering flits other than the one granted now
+  assign hold = live && out.enter_wait_other && (release_mark || (reserved_q && !out.send_enter));
+
+  // Mark handoff. A request from downstream is served as soon as a VC2 credit
+  // besides a reserved one is left after this cycle: we keep the mark if we
+  // hold it, or mark that credit.
+  assign serving = serving_q || (live && link.mark_req);
+  assign serve = serving && vc2_next > CreditWidth'(hold);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      enabled_q <= 1'b0;
-      count     <= '0;
-      mark      <= 1'b0;
-      asking_q  <= 1'b0;
-      stale_q   <= 1'b0;
-      serving_q <= 1'b0;
+      enabled_q  <= 1'b0;
+      count      <= '0;
+      mark       <= 1'b0;
+      asking_q   <= 1'b0;
+      stale_q    <= 1'b0;
+      serving_q  <= 1'b0;
+      reserved_q <= 1'b0;
     end else begin
       enabled_q <= enabled;
       if (!enabled) begin
-        count     <= '0;
-        mark      <= 1'b0;
-        asking_q  <= 1'b0;
-        stale_q   <= 1'b0;
-        serving_q <= 1'b0;
+        count      <= '0;
+        mark       <= 1'b0;
+        asking_q   <= 1'b0;
+        stale_q    <= 1'b0;
+        serving_q  <= 1'b0;
+        reserved_q <= 1'b0;
       end else if (!enabled_q) begin
-        count     <= {NumVcs{init_credits}};
-        mark      <= dateline;
-        asking_q  <= 1'b0;
-        stale_q   <= 1'b0;
-        serving_q <= 1'b0;
+        count      <= {NumVcs{init_credits}};
+        mark       <= dateline;
+        asking_q   <= 1'b0;
+        stale_q    <= 1'b0;
+        serving_q  <= 1'b0;
+        reserved_q <= 1'b0;
       end else begin
         for (int v = 0; v < NumVcs; v++) begin
           if (refill[v] && !spend[v]) begin
@@ -155,9 +164,10 @@ module fa_output_port
             count[v] <= count[v] - 1'b1;
           end
         end
-        mark      <= give_mark || serve || (mark && !take_mark && !release_mark);
-        serving_q <= serving && !serve;
-        asking_q  <= ask || (asking_q && up_live && !up.mark_ack);
+        mark       <= give_mark || serve || (mark && !take_mark && !release_mark);
+        serving_q  <= serving && !serve;
+        reserved_q <= hold;
+        asking_q   <= ask || (asking_q && up_live && !up.mark_ack);
         if (ask) begin
           stale_q <= give_mark;
         end else if (asking_q) begin

@@ -34,13 +34,14 @@ module fa_output_port_chk
     input logic                                    serve,
     input logic                                    ask,
     input logic                                    release_mark,
-    input logic                                    enter_wait,
-    input logic                                    cred_nonmark,
-    input logic                                    nonmark_hint
+    input logic                                    enter_wait_other,
+    input logic                                    send_enter,
+    input logic                                    reserved,
+    input logic                                    hold
 );
 
-  // Mark handbacks in a row while a VC2 flit waits to enter
-  localparam int unsigned HandbackBound = 16;
+  // Releases of our mark while entering flits wait, between entering sends
+  localparam int unsigned HandbackBound = 1;
 
   logic               live;
   logic [VcWidth-1:0] used_vc;
@@ -90,14 +91,21 @@ module fa_output_port_chk
   a_mark_count :
   assert property (@(posedge clk) disable iff (!rst_n) mark |-> count[Vc2] != '0);
 
+  // A straight VC2 send on the last credit besides a reserved one takes the mark
+  logic vc2_send;
+  logic straight_last;
+
+  assign vc2_send = (token || send_valid) && used_vc == VcWidth'(Vc2);
+  assign straight_last = vc2_send && !send_enter && count[Vc2] == 1 + CreditWidth'(reserved);
+
   a_mark_take :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live && (token || send_valid) && used_vc == VcWidth'(Vc2) && count[Vc2] == 1 && mark &&
-      !(credit[Vc2] && credit_bubble) && !serve |=> !mark);
+      live && straight_last && mark && !(credit[Vc2] && credit_bubble) && !serve |=> !mark);
 
   // Mark handoff
   a_ask_mark_only :
-  assert property (@(posedge clk) disable iff (!rst_n) ask |-> mark && count[Vc2] == 1 && !asking);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ask |-> mark && count[Vc2] == 1 && !asking && !reserved);
 
   a_ask_request :
   assert property (@(posedge clk) disable iff (!rst_n) ask |=> up_req_out && asking);
@@ -121,49 +129,64 @@ module fa_output_port_chk
   a_release :
   assert property (@(posedge clk) disable iff (!rst_n)
       up_live && up_ack && asking && !stale && !serve && !(credit[Vc2] && credit_bubble) &&
-      !((token || send_valid) && used_vc == VcWidth'(Vc2) && count[Vc2] == 1) |=> !mark);
+      !straight_last |=> !mark);
 
   a_stale_keeps :
   assert property (@(posedge clk) disable iff (!rst_n)
-      live && up_live && up_ack && asking && stale && mark &&
-      !((token || send_valid) && used_vc == VcWidth'(Vc2) && count[Vc2] == 1) |=> mark);
+      live && up_live && up_ack && asking && stale && mark && !straight_last |=> mark);
 
-  // The hint adds only the mark that a due acknowledgement releases
-  a_hint_covers :
-  assert property (@(posedge clk) disable iff (!rst_n) cred_nonmark |-> nonmark_hint);
+  // Reserved credit
+  logic reserve_next;
 
-  a_hint_ack :
+  assign reserve_next = live && enter_wait_other && ((up_live && up_ack && asking && !stale &&
+      !(straight_last && mark) && !(credit[Vc2] && credit_bubble && !overflow[Vc2])) ||
+      (reserved && !send_enter));
+
+  a_reserve_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) hold == reserve_next);
+
+  a_reserve_next :
+  assert property (@(posedge clk) disable iff (!rst_n) enabled |=> reserved == $past(reserve_next));
+
+  a_reserve_set :
   assert property (@(posedge clk) disable iff (!rst_n)
-      nonmark_hint && !cred_nonmark |-> up_live && up_ack && asking && !stale && !serving && mark);
+      live && release_mark && enter_wait_other |=> reserved);
 
-  // A mark released for a waiting flit and given back to downstream in the next
-  // cycle, before any VC2 flit has left, is a handback. A run of them means the
-  // freed credit is promised away before an entering flit can be granted on it.
-  logic                            released_q;
-  logic                            handback;
-  logic                            vc2_send;
-  logic [$clog2(HandbackBound):0] handbacks_q;
+  a_reserve_beside_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved |-> count[Vc2] > CreditWidth'(mark));
 
-  assign vc2_send = (token || send_valid) && used_vc == VcWidth'(Vc2);
-  assign handback = live && released_q && serve && enter_wait && !vc2_send;
+  a_reserve_no_ask :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved |-> !ask);
+
+  a_reserve_no_serve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live && serve && hold |=> reserved && mark && count[Vc2] >= 2);
+
+  a_reserve_straight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live && reserved && vc2_send && !send_enter |-> count[Vc2] >= 2);
+
+  a_reserve_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !enabled |=> !reserved);
+
+  // Handback bound. A release in the cycle of an entering send counts for the
+  // flits that still wait.
+  logic [1:0] handbacks_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      released_q  <= 1'b0;
       handbacks_q <= '0;
-    end else begin
-      released_q <= release_mark;
-      if (!live || !enter_wait || vc2_send) begin
-        handbacks_q <= '0;
-      end else if (handback && handbacks_q != ($clog2(HandbackBound) + 1)'(HandbackBound)) begin
-        handbacks_q <= handbacks_q + 1'b1;
-      end
+    end else if (!live || !enter_wait_other) begin
+      handbacks_q <= '0;
+    end else if (send_enter) begin
+      handbacks_q <= 2'(release_mark);
+    end else if (release_mark && handbacks_q <= 2'(HandbackBound)) begin
+      handbacks_q <= handbacks_q + 1'b1;
     end
   end
 
   a_handback_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      handbacks_q < ($clog2(HandbackBound) + 1)'(HandbackBound));
+  assert property (@(posedge clk) disable iff (!rst_n) handbacks_q <= 2'(HandbackBound));
 
   a_overflow_count :
   assert property (@(posedge clk) disable iff (!rst_n) overflow_count == ErrIncWidth'($countones(
@@ -182,38 +205,39 @@ module fa_output_port_chk
 endmodule
 
 bind fa_output_port fa_output_port_chk u_output_port_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .enabled       (enabled),
-    .enabled_q     (enabled_q),
-    .dateline      (dateline),
-    .init_credits  (init_credits),
-    .count         (count),
-    .mark          (mark),
-    .token         (token),
-    .token_vc      ({1'b0, tok.vc1[PortId]}),
-    .send_valid    (out.send_valid),
-    .send_vc       (out.send_vc),
-    .send_flit     (out.send_flit),
-    .credit        (link.credit),
-    .credit_bubble (link.bubble),
-    .link_valid    (link_valid),
-    .link_vc       (link_vc),
-    .link_type     (link_flit[FlitWidth-1-:3]),
-    .link_flit     (link_flit),
-    .overflow_count(err[ErrCreditOverflow]),
-    .up_live       (up_live),
-    .mark_req      (link.mark_req),
-    .mark_ack_out  (link.mark_ack),
-    .up_ack        (up.mark_ack),
-    .up_req_out    (up.mark_req),
-    .asking        (asking_q),
-    .stale         (stale_q),
-    .serving       (serving_q),
-    .serve         (serve),
-    .ask           (ask),
-    .release_mark  (release_mark),
-    .enter_wait    (out.enter_wait),
-    .cred_nonmark  (out.cred_nonmark),
-    .nonmark_hint  (out.nonmark_hint)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .enabled         (enabled),
+    .enabled_q       (enabled_q),
+    .dateline        (dateline),
+    .init_credits    (init_credits),
+    .count           (count),
+    .mark            (mark),
+    .token           (token),
+    .token_vc        ({1'b0, tok.vc1[PortId]}),
+    .send_valid      (out.send_valid),
+    .send_vc         (out.send_vc),
+    .send_flit       (out.send_flit),
+    .credit          (link.credit),
+    .credit_bubble   (link.bubble),
+    .link_valid      (link_valid),
+    .link_vc         (link_vc),
+    .link_type       (link_flit[FlitWidth-1-:3]),
+    .link_flit       (link_flit),
+    .overflow_count  (err[ErrCreditOverflow]),
+    .up_live         (up_live),
+    .mark_req        (link.mark_req),
+    .mark_ack_out    (link.mark_ack),
+    .up_ack          (up.mark_ack),
+    .up_req_out      (up.mark_req),
+    .asking          (asking_q),
+    .stale           (stale_q),
+    .serving         (serving_q),
+    .serve           (serve),
+    .ask             (ask),
+    .release_mark    (release_mark),
+    .enter_wait_other(out.enter_wait_other),
+    .send_enter      (out.send_enter),
+    .reserved        (reserved_q),
+    .hold            (hold)
 );

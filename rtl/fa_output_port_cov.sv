@@ -12,7 +12,15 @@ module fa_output_port_cov
     input logic [CreditWidth-1:0]                  init_credits,
     input logic [     NumVcs-1:0][CreditWidth-1:0] count,
     input logic                                    give_mark,
-    input logic                                    link_valid
+    input logic                                    link_valid,
+    input logic                                    mark,
+    input logic                                    reserved,
+    input logic                                    hold,
+    input logic                                    serving,
+    input logic                                    asking,
+    input logic                                    mark_req,
+    input logic                                    mark_ack,
+    input logic                                    send_enter
 );
 
   default clocking cb @(posedge clk);
@@ -65,6 +73,17 @@ module fa_output_port_cov
 
   `FA_COVER(c_mark_received, give_mark)
 
+  // Reserved credit
+  `FA_COVER(c_reserve_set, live && !reserved && hold)
+  `FA_COVER(c_reserve_request_waits, live && reserved && serving)
+  `FA_COVER(c_reserve_with_mark, live && reserved && mark)
+  `FA_COVER(c_reserve_cleared_idle, live && reserved && !send_enter && !hold)
+  `FA_COVER(c_ack_with_request, live && mark_ack && asking && mark_req)
+  c_reserve_late_entry :
+  cover property (disable iff (!rst_n)
+      live && reserved && !send_enter ##1 live && reserved && !send_enter ##1
+      live && reserved && send_enter);
+
   `undef FA_COVER
   `undef FA_COVER_RESET
 
@@ -79,5 +98,13 @@ bind fa_output_port fa_output_port_cov #(
     .init_credits(init_credits),
     .count       (count),
     .give_mark   (give_mark),
-    .link_valid  (link_valid)
+    .link_valid  (link_valid),
+    .mark        (mark),
+    .reserved    (reserved_q),
+    .hold        (hold),
+    .serving     (serving_q),
+    .asking      (asking_q),
+    .mark_req    (link.mark_req),
+    .mark_ack    (up.mark_ack),
+    .send_enter  (out.send_enter)
 );

@@ -30,7 +30,6 @@ module fa_output_slice
   assign out.cred_avail   = out_local.cred_avail;
   assign out.cred_nonmark = out_local.cred_nonmark;
   assign out.mark_last    = out_local.mark_last;
-  assign out.nonmark_hint = out_local.nonmark_hint;
 
   assign tok_local.valid  = tok.valid;
   assign tok_local.vc1    = tok.vc1;

@@ -35,7 +35,7 @@ set budget(fa_flush_unit,out) {
 set budget(fa_input_slice,in) {
    cfg 240  ej_room 390  grant_grant 1430  grant_mark 2230  link_flit pin
    link_valid pin  link_vc pin  mq_room 390  out_cred_avail 430
-   out_nonmark_hint 810  rst_n pin  table_port_req_be 1520
+   out_cred_nonmark 810  rst_n pin  table_port_req_be 1520
    table_port_req_data 1520  table_port_req_valid 940  table_port_req_word 1290
    table_port_req_write 1660
 }
@@ -49,7 +49,7 @@ set budget(fa_input_slice,out) {
 }
 set budget(fa_input_slice_local,in) {
    cfg 280  ej_room 340  grant_grant 1410  link_flit 830  link_valid 1220
-   link_vc 590  mq_room 360  out_cred_avail 410  out_nonmark_hint 750  rst_n pin
+   link_vc 590  mq_room 360  out_cred_avail 410  out_cred_nonmark 750  rst_n pin
    table_port_req_be 1520  table_port_req_data 1520  table_port_req_valid 860
    table_port_req_word 1290  table_port_req_write 1660
 }
@@ -92,7 +92,7 @@ set budget(fa_output_slice,in) {
 }
 set budget(fa_output_slice,out) {
    err 1470  grant_grant 1350  grant_mark 2210  link_flit pin  link_mark_ack pin
-   link_valid pin  link_vc pin  out_cred_avail 370  out_nonmark_hint 720
+   link_valid pin  link_vc pin  out_cred_avail 370  out_cred_nonmark 720
    up_mark_req pin
 }
 

@@ -43,7 +43,7 @@ module fa_input_slice_flat
     input logic [NumPorts-1:0][NumPorts-1:0] grant_grant,
     input logic [NumPorts-1:0]               grant_mark,
     input logic [NumTorus-1:0][  NumVcs-1:0] out_cred_avail,
-    input logic [NumTorus-1:0]               out_nonmark_hint,
+    input logic [NumTorus-1:0]               out_cred_nonmark,
     input logic                              ej_room,
     input logic                              mq_room,
 
@@ -98,7 +98,7 @@ module fa_input_slice_flat
 
   for (genvar port = 0; port < NumTorus; port++) begin : g_out
     assign out[port].cred_avail   = out_cred_avail[port];
-    assign out[port].nonmark_hint = out_nonmark_hint[port];
+    assign out[port].cred_nonmark = out_cred_nonmark[port];
   end
 
   assign ej.room = ej_room;

@@ -22,7 +22,7 @@ module fa_output_slice_flat
     output logic [NumPorts-1:0] grant_grant,
     output logic                grant_mark,
     output logic [  NumVcs-1:0] out_cred_avail,
-    output logic                out_nonmark_hint,
+    output logic                out_cred_nonmark,
     output logic                out_mark_last,
     input  logic [NumPorts-1:0] tok_valid,
     input  logic [NumTorus-1:0] tok_vc1,
@@ -63,7 +63,7 @@ module fa_output_slice_flat
   assign grant_grant      = grant.grant;
   assign grant_mark       = grant.mark;
   assign out_cred_avail   = out.cred_avail;
-  assign out_nonmark_hint = out.nonmark_hint;
+  assign out_cred_nonmark = out.cred_nonmark;
   assign out_mark_last    = out.mark_last;
   assign tok.valid        = tok_valid;
   assign tok.vc1          = tok_vc1;

@@ -132,7 +132,6 @@ module tb_mc_alloc;
   for (genvar o = 0; o < NumTorus; o++) begin : g_cred
     assign out[o].cred_avail   = drv_avail[o];
     assign out[o].cred_nonmark = drv_nonmark[o];
-    assign out[o].nonmark_hint = drv_nonmark[o];
     assign out[o].mark_last    = drv_mark_last[o];
     assign send_valid[o]       = out[o].send_valid;
     assign send_vc[o]          = out[o].send_vc;

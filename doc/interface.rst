@@ -276,14 +276,13 @@ an output therefore hands its mark upstream:
   reserved credit. An output holds a reservation after a cycle if its mark was
   released in that cycle, or it held the reservation and no entering flit left
   there, and if a VC2 flit other than the one that left in that cycle still
-  waits to enter there.
-  The reservation therefore ends when an entering flit leaves, when no VC2
-  flit waits to enter any more (its input was disabled) or when the port is
-  disabled, and a release in the cycle in which one entering flit leaves on
-  another credit is reserved for the flits that still wait. An
-  acknowledgement and a request that arrive in the same cycle are taken in
-  that order. The request waits only if the freed credit was reserved,
-  otherwise it is served on that credit in the same cycle.
+  waits to enter there. The reservation therefore ends when an entering flit
+  leaves, when no VC2 flit waits to enter any more (its input was disabled) or
+  when the port is disabled. The credit of a mark released in the cycle in
+  which an entering flit leaves on another credit is reserved for the flits
+  that still wait. An acknowledgement and a request that arrive in the same
+  cycle are taken in that order. The request waits only if the freed credit was
+  reserved, otherwise it is served on that credit in the same cycle.
 * A port ignores mark requests and acknowledgements while it is disabled, and
   disabling it clears its mark, its reservation and any request it sent or
   serves.
@@ -292,16 +291,15 @@ An entering flit thus needs no particular cycle to leave, and an output that
 holds a reservation never asks again, because it has the reserved credit
 besides any mark. While VC2 flits wait to enter at an output, its mark is
 released at most once before one of them leaves there, where a release in the
-cycle in which one leaves counts for those that still wait (a handback bound
-of 1). The bound is per output. Which of several waiting flits takes the
-reserved credit is up to the output's round robin, so a flit can see more than
-one handoff while flits of other entering inputs go first. Without the
-reservation, in a ring of 2 with flits
-waiting to enter at both outputs, the request of the other output marks the
-freed credit again before the waiting flit can be granted on it, and the mark
-passes back and forth for ever. The reservation never holds the mark, so the
-ring keeps its bubble, and a straight flit kept from a reserved credit waits
-only for an entering flit that has room.
+cycle in which one leaves counts for those that still wait (a handback bound of
+1). The bound is per output. Which of several waiting flits takes the reserved
+credit is up to the output's round robin, so a flit can see more than one
+handoff while flits of other entering inputs go first. Without the reservation,
+in a ring of 2 with flits waiting to enter at both outputs, the request of the
+other output marks the freed credit again before the waiting flit can be
+granted on it, and the mark passes back and forth for ever. The reservation
+never holds the mark, so the ring keeps its bubble, and a straight flit kept
+from a reserved credit waits only for an entering flit that has room.
 
 The request travels with the credit returns and the acknowledgement with the
 flits, so each sees the delay of its direction of the link. A port must stay

@@ -166,7 +166,7 @@ by the make target named beside it.
 | Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
-| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met. The output slice, local slice, flush unit and management unit pass at both corners on this tree. The east input slice passed on the tree before the entering room hint and has not finished a layout of this tree, and `fa_input_slice_local` has not been laid out (see known issues) | `make pnr` |
+| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met. The output slice, local slice, flush unit and management unit passed at both corners on the tree with the entering room hint, before the reserved VC2 credit replaced it. The east input slice passed on the tree before the hint, no slice was laid out after the reserved credit, and `fa_input_slice_local` has not been laid out (see known issues) | `make pnr` |
 
 Block layouts, each from `make pnr BLOCK=<block>` and read by `make pnr-check`
 (slack in ps against the block's budgets, cells without fillers and tap cells,
@@ -211,10 +211,12 @@ the suite, and `make ci` lists it without counting it.
   off that path, but the path from the port enable register of the management
   unit through its buffer tree, an output stage's arbiter and the grant into
   the input slice's slot state and return counter then gave +179 ps. The
-  entering room hint of the VC2 handback fix (design review P11) since added a
+  entering room hint of the VC2 handback fix (design review P11) then added a
   path from the `*_in_mark_ack` pins, with their 500 ps input delay, through
-  the output port into the input stages' pointers, which is the worst path of
-  this tree. The flat synthesis meets 2.5 ns with margin (table above).
+  the output port into the input stages' pointers, which was the worst path of
+  that tree. The reserved credit (design review P14) removed the hint and that
+  path, and the slice synthesis has not been run again since. The flat
+  synthesis met 2.5 ns with margin on the tree with the hint (table above).
 - `formal-progress` fails. On the input and output stages of the reduced
   build, the `search` task of `formal/fa_router.sby` finds a branch waiting
   longer than N = 16 cycles, and its `lasso` task finds a schedule of three
@@ -252,14 +254,22 @@ the suite, and `make ci` lists it without counting it.
   no longer reaches with the two-stage allocator. It has not been run against
   a deliberate test bug. The bubble returned to the dateline output in
   `router.vc2_mark` comes from the peer model, not from a downstream router.
-- The entering room hint (design review P11) lets a VC2 flit waiting to enter
-  be nominated in the cycle of a fresh acknowledgement, so that it can leave
-  on the freed credit in the next cycle. It is nominated there only if its
-  bank picks that output in that cycle, and granted only if the output's VC
-  round robin picks VC2. Heavy spike traffic could miss the window again and
-  again, as the one-cycle allocator could. The handback bound assertion of
-  the output port checker (16 handbacks in a row while a flit waits) would
-  report such a run, and an extreme but legal schedule could also trip it.
+- The reserved VC2 credit (design review P14) bounds the handbacks per
+  output: while entering flits wait at an output, its mark is released at
+  most once before one of them leaves there, which `a_handback_bound` of the
+  output port checker asserts. The bound is not per flit. Which waiting flit
+  takes the reserved credit is up to the output stage's round robin, so a
+  flit at one entering input can see several handoffs while other entering
+  inputs go first, and the `vc2_handoff` model, which picks freely among
+  them, shows no bound per flit. The model covers a ring of 2 with one and
+  two credits, two entering inputs per output and an acknowledgement one
+  cycle slower than the request. It leaves out rings of 3, longer links, port
+  disables while VC2 is busy, the spike VCs and any wait of a flit leaving
+  the ring.
+- A reservation holds straight VC2 flits back from its credit for as long as
+  an entering flit waits and is not granted, for example while its input
+  stage nominates spikes to other outputs. No test measures how long a
+  straight flit waits behind a reservation.
 - The VC2 model of `make model` checks that a drain can always finish in some
   order of its events. The handback livelock depends on the cycle in which
   the room reaches the input stage, which the message-level model does not
@@ -394,8 +404,12 @@ the suite, and `make ci` lists it without counting it.
 - The input slices have not finished a layout of this tree. The entering room
   hint (design review P11) added the `out_nonmark_hint` port between the
   output and input slices and a path from the `*_in_mark_ack` pins through
-  the output port into the input stages, and the budgets in the SDC come from
-  `make pnr-budgets` on this tree's `make synth-slices` netlist. The east
+  the output port into the input stages. The reserved credit (design review
+  P14) replaced that port by `out_cred_nonmark`, which comes from the output
+  port's registers, and gave the output port one more register. The SDC
+  budgets of `out_cred_nonmark` are those that `make pnr-budgets` measured for
+  `out_nonmark_hint` on the `make synth-slices` netlist of the tree with the
+  hint, and have not been measured again. The east
   input slice passed on the tree before the hint (table above), and its run
   on this tree and the first run of `fa_input_slice_local` were still in
   detailed routing (about 5,000 violations after the first pass, each pass

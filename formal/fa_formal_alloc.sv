@@ -379,7 +379,8 @@ module fa_formal_alloc
   always_comb begin
     for (int o = 0; o < 2; o++) begin
       if (!port_en_in[o]) assume (cred_avail_in[o] == '0);
-      if (cred_nonmark_in[o] || mark_last_in[o]) assume (cred_avail_in[o][Vc2]);
+      // A reserved credit is room for entering flits only
+      if (mark_last_in[o]) assume (cred_avail_in[o][Vc2]);
       for (int v = 0; v < NumVcs; v++) begin
         if (cred_avail_q[o][v] && !spent_q[o][v]) assume (cred_avail_in[o][v]);
       end

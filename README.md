@@ -270,6 +270,11 @@ the suite, and `make ci` lists it without counting it.
   an entering flit waits and is not granted, for example while its input
   stage nominates spikes to other outputs. No test measures how long a
   straight flit waits behind a reservation.
+- The output stage harness of the `progress`, `search` and `lasso` formal
+  tasks assumes that a credit, once shown as available, stays available until
+  it is spent. A reservation set by a release takes the last VC2 credit away
+  from straight flits without a send, so on VC2 the assumption no longer
+  matches the output port. Those tasks were not run on this tree.
 - The VC2 model of `make model` checks that a drain can always finish in some
   order of its events. The handback livelock depends on the cycle in which
   the room reaches the input stage, which the message-level model does not

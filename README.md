@@ -310,9 +310,13 @@ the suite, and `make ci` lists it without counting it.
   checker run, and every check passed. In a later run under a load average of
   13 to 16, `flush_msgs` stopped at its limit after 398 s, with an earlier
   `flush_pipe`. The run script does not record how many states a model had
-  reached when it was stopped. The VC2 model covers rings of 2 and 3 with one
-  credit per link (two on the ring of 2), and treats a disable and enable of a
-  ring as one step with VC2 empty.
+  reached when it was stopped. In one `make model` run of this tree under a
+  load average of 10 to 14, with bench builds beside it, every one of the 18
+  checks passed, `flush_msgs` took 291 s and `flush_pipe` 284 s, close to the
+  limit, and the six `vc2_handoff` runs took 151 s together, of which
+  `vc2_handoff_credits2` took 108 s (142,866 states). The VC2 model covers
+  rings of 2 and 3 with one credit per link (two on the ring of 2), and treats
+  a disable and enable of a ring as one step with VC2 empty.
 - Remote writes are posted. Software must keep the outstanding-request rule of
   "Remote access" in the specification. Breaking it can stop VC2, and no test
   runs that case.

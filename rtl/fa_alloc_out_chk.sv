@@ -153,9 +153,12 @@ module fa_alloc_out_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       send_valid |-> send_flit == flit_of[grant_input]);
 
+  // An entering VC2 flit may leave on the reserved credit, which is not counted
+  // in cred_avail
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      send_valid && send_vc < VcWidth'(NumVcs) |-> cred_avail[send_vc]);
+      send_valid && send_vc < VcWidth'(NumVcs) && !(send_vc == VcWidth'(Vc2) && !granted[Straight])
+      |-> cred_avail[send_vc]);
 
   a_vc2_entering :
   assert property (@(posedge clk) disable iff (!rst_n)

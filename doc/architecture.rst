@@ -455,11 +455,11 @@ credit is never the mark. A send in the cycle the request arrives still sees
 the old eligibility, which the model covers as the send coming first. An
 acknowledgement that arrives with a request is taken first. The request waits
 if the freed credit is reserved, and otherwise it is served on that credit in
-the same cycle and the mark stays. The ``stale`` rule is what the
-Murphi model asked for: in a ring of 2 a mark taken while the request is out
-can come back before the acknowledgement, and clearing it then would leave
-the ring without one. A stale acknowledgement releases nothing and reserves
-nothing, and the output asks again if the mark is still its only credit.
+the same cycle and the mark stays. The ``stale`` rule is what the Murphi model
+asked for: in a ring of 2 a mark taken while the request is out can come back
+before the acknowledgement, and clearing it then would leave the ring without
+one. A stale acknowledgement releases nothing and reserves nothing, and the
+output asks again if the mark is still its only credit.
 
 A nomination reaches the output stage a cycle after the room it was made from.
 In a ring of 2 in which both outputs have a flit waiting to enter, each output
@@ -471,9 +471,9 @@ entering room hint that first fixed it (``nonmark_hint``) opened the freed
 credit for one cycle only, and a spike that won the output in that cycle sent
 the mark back again (P14). The reserved credit waits for as many cycles as the
 output stage needs to pick the entering flit, so the hint is removed and the
-input stages read the entering room from the port's registers alone. The
-flit leaves one cycle later than the hint allowed, and the
-``*_in_mark_ack`` pins no longer reach the input stages.
+input stages read the entering room from the port's registers alone. The flit
+leaves one cycle later than the hint allowed, and the ``*_in_mark_ack`` pins no
+longer reach the input stages.
 
 Because ``enter_wait_other`` leaves out the head granted in the cycle, a
 release in the cycle in which one entering flit leaves on another credit
@@ -487,14 +487,14 @@ win the output in that cycle, and the request of (2,0) that arrives next
 would take the credit while the east head still waits.
 
 While ``reserved`` is set the output has a credit besides any mark, so it
-cannot ask. Its mark is therefore released at most once before an entering
-flit leaves there, which is the handback bound of the interface
-specification, and the output port checker asserts it. A straight flit kept from the reserved credit waits only for an entering flit
-that has room, and the reservation never holds the mark, so the ring keeps its
-bubble and the deadlock argument of the interface specification is unchanged.
-If the waiting flit's input is disabled, its head is discarded,
-``enter_wait_other`` falls and the reservation clears in the next cycle, so
-no straight flit is held by a credit that nobody will use.
+cannot ask. Its mark is therefore released at most once before an entering flit
+leaves there, which is the handback bound of the interface specification, and
+the output port checker asserts it. A straight flit kept from the reserved
+credit waits only for an entering flit that has room, and the reservation never
+holds the mark, so the ring keeps its bubble and the deadlock argument of the
+interface specification is unchanged. If the waiting flit's input is disabled,
+its head is discarded, ``enter_wait_other`` falls and the reservation clears in
+the next cycle, so no straight flit is held by a credit that nobody will use.
 
 For example, the north outputs of (2,0) and (2,1) on a ring of 2 with one
 credit both have a response waiting to enter, and the north output of (2,1)

@@ -477,9 +477,28 @@
 
     logic enabled;
     logic enabled_q;
+    logic mark;
+    logic reserved;
+    logic asking;
+    logic stale;
 
     assign enabled   = u_router.g_output[p].u_output_slice.u_output_port.enabled;
     assign enabled_q = u_router.g_output[p].u_output_slice.u_output_port.enabled_q;
+    assign mark      = u_router.g_output[p].u_output_slice.u_output_port.mark;
+    assign reserved  = u_router.g_output[p].u_output_slice.u_output_port.reserved_q;
+    assign asking    = u_router.g_output[p].u_output_slice.u_output_port.asking_q;
+    assign stale     = u_router.g_output[p].u_output_slice.u_output_port.stale_q;
+
+    // The mark and a reserved credit sit on VC2 credits of their own. An
+    // entering flit may leave on the reserved credit, so induction needs this.
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        assert property (!mark || count[Vc2] != '0);
+        assert property (!reserved || count[Vc2] > CreditWidth'(mark));
+        assert property (!asking || stale || mark);
+        assert property (!(reserved && asking));
+      end
+    end
 
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc
       always_ff @(posedge clk) begin

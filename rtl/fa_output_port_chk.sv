@@ -155,6 +155,12 @@ module fa_output_port_chk
   a_reserve_beside_mark :
   assert property (@(posedge clk) disable iff (!rst_n) reserved |-> count[Vc2] > CreditWidth'(mark));
 
+  a_asking_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) asking && !stale |-> mark);
+
+  a_reserve_not_asking :
+  assert property (@(posedge clk) disable iff (!rst_n) !(reserved && asking));
+
   a_reserve_no_ask :
   assert property (@(posedge clk) disable iff (!rst_n) reserved |-> !ask);
 

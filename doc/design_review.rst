@@ -527,16 +527,18 @@ RTL, and P14 from the known issues of the fix of P11.
        reached an output together. The ``slow_ack`` variant delays the
        acknowledgement by one cycle and must pass.
      - ``make model`` (``vc2_handoff`` with one and two credits and with the
-       slow acknowledgement, and its variants without the reservation, with
-       and without the hint, and with the reservation ended by any entering
-       send, must exceed the handback bound), ``router.vc2_entry_saturated``
-       and ``torus.vc2_entry_saturated`` (rings of 2 and 3 with one VC2
-       credit, VC2 flits entering at every tile while every spike VC of those
-       outputs is saturated, long enough for many handoffs, every remote
-       access completing), and the reservation and handback bound assertions
-       of ``fa_output_port_chk``. The model leaves out rings of 3, links
-       longer than one cycle apart from the slow acknowledgement, and any
-       wait of a flit leaving the ring, which it lets leave at once.
+       slow acknowledgement, and its variants without the reservation, with and
+       without the hint, and with the reservation ended by any entering send,
+       must exceed the handback bound), ``router.vc2_entry_saturated`` and
+       ``torus.vc2_entry_saturated`` (rings of 2 and 3 with one VC2 credit, VC2
+       flits entering at every tile while every spike VC of those outputs is
+       saturated, long enough for many handoffs, every remote access
+       completing), and the reservation and handback bound assertions of
+       ``fa_output_port_chk``. Both saturation tests stop on their own spike
+       load check on this tree (listed in the known issues). The model leaves
+       out rings of 3, links longer than one cycle apart from the slow
+       acknowledgement, and any wait of a flit leaving the ring, which it lets
+       leave at once.
 
 Formal proofs
 -------------

@@ -266,6 +266,25 @@ the suite, and `make ci` lists it without counting it.
   cycle slower than the request. It leaves out rings of 3, longer links, port
   disables while VC2 is busy, the spike VCs and any wait of a flit leaving
   the ring.
+- `router.vc2_entry_saturated` and `torus.vc2_entry_saturated` fail on this
+  tree and are listed as known. Both finish their remote accesses and VC2
+  entries but stop on their own load check, which expects every spike VC of
+  the loaded outputs to have its credit out in at least 50% of the loaded
+  cycles. In `router.vc2_entry_saturated` seed 1 (4,049 loaded cycles, 315
+  handoffs, 285 to 315 VC2 flits sent on each of the east, north and south
+  outputs) the lowest share was 14.6% on north VC1. In
+  `torus.vc2_entry_saturated` seed 1 (2 by 3 torus, 2,547 loaded cycles, 372
+  remote accesses, 783 VC2 entries, 293 handoffs) it was 22.3% on the VC0 of
+  link (1,0) west. Whether the spike load or the router keeps those VCs
+  below the expected share has not been found out, and neither test was run
+  on the tree before the reserved credit.
+- The new cover points of the reserved credit were read from the coverage
+  data of the eleven other router tests run on this tree, not from the test
+  list. `c_reserve_set` (6 hits) and `c_reserve_request_waits` (3) were hit.
+  `c_reserve_with_mark`, `c_reserve_cleared_idle`, `c_ack_with_request`,
+  `c_reserve_late_entry` and `c_vc2_straight_held_by_reserve` were not, and
+  `router.vc2_entry_saturated`, which stops before it writes its coverage,
+  may hit them.
 - A reservation holds straight VC2 flits back from its credit for as long as
   an entering flit waits and is not granted, for example while its input
   stage nominates spikes to other outputs. No test measures how long a

@@ -1217,6 +1217,7 @@ task automatic run_test(string name);
     "vc2_response_queue_full": test_vc2_response_queue_full();
     "vc2_mark_handback": test_vc2_mark_handback();
     "vc2_entry_saturated": test_vc2_entry_saturated();
+    "mgmt_turn_drop": test_mgmt_turn_drop();
     default: fail("tb", {"unknown test ", name});
   endcase
 endtask
@@ -2660,6 +2661,54 @@ task automatic test_vc2_response_queue_full();
           vc2_departures[South][0].flit != make_mgmt(TypeResponse + 3, 1, 0, RegId, 0, IdValue))
         fail("vc2_response_queue_full", $sformatf("%s: no answer to the south read", what));
     end
+  end
+  final_checks();
+endtask
+
+// Management hops that would be a U-turn or a turn from y into x are dropped at
+// the route stage, counted as TURN, and free their slot, and the input keeps
+// routing its next VC2 flit
+task automatic test_mgmt_turn_drop();
+  int in_ports[6] = '{East, West, North, South, North, South};
+  int dest_xs[6] = '{3, 0, 2, 0, 1, 1};
+  int dest_ys[6] = '{1, 1, 1, 1, 3, 0};
+  int bad_hops[6] = '{East, West, East, West, North, South};
+  reset_plan();
+  configure(4, 4, 1, 1, 'hF);
+  repeat (10) @(posedge clk);
+  clear_vc2_log();
+
+  for (int n = 0; n < 6; n++) begin
+    string what = $sformatf("%s input to (%0d,%0d)", port_name(in_ports[n]), dest_xs[n],
+                            dest_ys[n]);
+    int credits_before = vc2_credit_bubble[in_ports[n]].size();
+    int legal_y;
+    int legal_out;
+    flit_t legal;
+    if (mgmt_hop(dest_xs[n], dest_ys[n]) != bad_hops[n])
+      fail("tb", $sformatf("%s: routes to %s, not to the turn under test", what,
+                           port_name(mgmt_hop(dest_xs[n], dest_ys[n]))));
+    `ON_PEER(in_ports[n], send(2, make_mgmt(TypeWrite, dest_xs[n], dest_ys[n], RegRemoteWdata, 0,
+                                            32'hD000_0000 + 32'(n))))
+    fa_ref_add_errors(pos_x, pos_y, ErrTurn, 1);
+    wait_vc2_credits(in_ports[n], credits_before + 1, what);
+    repeat (20) @(posedge clk);
+    for (int p = 0; p < 4; p++)
+      if (vc2_out[p].size() != 0)
+        fail("vc2", $sformatf("%s: a VC2 flit left on the %s output", what, port_name(p)));
+    check_errors();
+
+    // The next flit of that input still leaves, straight on in y or turning north
+    if (in_ports[n] == North || in_ports[n] == South) begin
+      legal_y = in_ports[n] == North ? (pos_y + height - 1) % height : (pos_y + 1) % height;
+      legal_out = in_ports[n] == North ? South : North;
+    end else begin
+      legal_y = (pos_y + 1) % height;
+      legal_out = North;
+    end
+    legal = make_mgmt(TypeWrite, pos_x, legal_y, RegRemoteWdata, 0, 32'hE000_0000 + 32'(n));
+    `ON_PEER(in_ports[n], send(2, legal))
+    expect_vc2_out(legal_out, legal, {what, ", next flit"});
   end
   final_checks();
 endtask

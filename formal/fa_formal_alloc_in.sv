@@ -18,7 +18,7 @@ module fa_formal_alloc_in
     input logic [NumSlots-1:0][NumTorus-1:0] vc1_in,
     input logic                              vc2_resp_in,
     input logic [NumTorus-1:0][  NumVcs-1:0] cred_avail_in,
-    input logic [NumTorus-1:0]               nonmark_hint_in,
+    input logic [NumTorus-1:0]               cred_nonmark_in,
     input logic                              ej_room_in,
     input logic                              mq_room_in,
     input logic [NumPorts-1:0]               grant_in,
@@ -126,8 +126,7 @@ module fa_formal_alloc_in
 
   for (genvar o = 0; o < NumTorus; o++) begin : g_out
     assign out[o].cred_avail   = Present[o] ? cred_avail_in[o] : '0;
-    assign out[o].nonmark_hint = Present[o] && nonmark_hint_in[o];
-    assign out[o].cred_nonmark = 1'b0;
+    assign out[o].cred_nonmark = Present[o] && cred_nonmark_in[o];
     assign out[o].mark_last    = 1'b0;
   end
 

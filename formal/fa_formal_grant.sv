@@ -66,7 +66,8 @@ module fa_formal_grant
       end
     end
     for (int o = 0; o < 2; o++) begin
-      if (cred_nonmark_in[o] || mark_last_in[o]) assume (cred_avail_in[o][Vc2]);
+      // A reserved credit is room for entering flits only
+      if (mark_last_in[o]) assume (cred_avail_in[o][Vc2]);
     end
   end
 
@@ -118,7 +119,6 @@ module fa_formal_grant
     if (o < 2) begin : g_stage
       assign out[o].cred_avail   = cred_avail_in[o];
       assign out[o].cred_nonmark = cred_nonmark_in[o];
-      assign out[o].nonmark_hint = cred_nonmark_in[o];
       assign out[o].mark_last    = mark_last_in[o];
 
       fa_alloc_out #(
@@ -137,7 +137,6 @@ module fa_formal_grant
       assign out[o].cred_avail   = '0;
       assign out[o].cred_nonmark = 1'b0;
       assign out[o].mark_last    = 1'b0;
-      assign out[o].nonmark_hint = 1'b0;
       assign grant[o].grant      = '0;
       assign grant[o].mark       = 1'b0;
     end

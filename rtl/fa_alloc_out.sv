@@ -1,7 +1,8 @@
 // Output stage of the allocator for one torus output. The groups are the
 // three VCs, and a branch has room when its VC has a credit now, with the mark
-// kept from VC2 flits entering the ring. The grant core picks the flit and we
-// pass it to the output port on its VC.
+// kept from VC2 flits entering the ring and a reserved VC2 credit open to them
+// only. The grant core picks the flit and we pass it to the output port on its
+// VC, with the entering send and the other entering flits that still wait.
 
 module fa_alloc_out
   import fa_pkg::*;
@@ -111,26 +112,34 @@ module fa_alloc_out
   // VC2 grants, straight on or entering the ring
   logic vc2_granted;
   logic straight_granted;
+  logic send_enter;
   logic enter_wait;
+  logic enter_wait_other;
 
   assign vc2_granted      = vc_grant[Vc2];
   assign straight_granted = input_grant[Straight];
+  assign send_enter       = vc2_granted && !straight_granted;
 
+  // Entering VC2 heads, and those besides the one granted in this cycle
   always_comb begin
-    enter_wait = 1'b0;
+    enter_wait       = 1'b0;
+    enter_wait_other = 1'b0;
     for (int i = 0; i < NumPorts; i++) begin
       if (i != PortId && !mgmt_continues(PortWidth'(i), PortWidth'(PortId))) begin
-        enter_wait = enter_wait || vc2_wait[i];
+        enter_wait       = enter_wait || vc2_wait[i];
+        enter_wait_other = enter_wait_other || (vc2_wait[i] && !(send_enter && input_grant[i]));
       end
     end
   end
 
   // Outputs
-  assign grant.grant    = input_grant;
-  assign grant.mark     = vc2_granted && straight_granted && out.mark_last;
-  assign out.send_valid = any_grant;
-  assign out.send_vc    = {vc_grant[Vc2], vc_grant[Vc1]};
-  assign out.send_flit  = send_flit;
-  assign out.enter_wait = enter_wait;
+  assign grant.grant          = input_grant;
+  assign grant.mark           = vc2_granted && straight_granted && out.mark_last;
+  assign out.send_valid       = any_grant;
+  assign out.send_vc          = {vc_grant[Vc2], vc_grant[Vc1]};
+  assign out.send_flit        = send_flit;
+  assign out.enter_wait       = enter_wait;
+  assign out.enter_wait_other = enter_wait_other;
+  assign out.send_enter       = send_enter;
 
 endmodule

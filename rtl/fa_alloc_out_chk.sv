@@ -28,9 +28,11 @@ module fa_alloc_out_chk
     input logic [      VcWidth-1:0]                    send_vc,
     input logic [    FlitWidth-1:0]                    send_flit,
     input logic                                        enter_wait,
+    input logic                                        enter_wait_other,
+    input logic                                        send_enter,
     // Owed flags and requester order of the grant core
-    input logic [NumRequesters-1:0]                    armed_q    [NumVcs],
-    input logic [NumRequesters-1:0][NumRequesters-1:0] above      [NumVcs]
+    input logic [NumRequesters-1:0]                    armed_q         [NumVcs],
+    input logic [NumRequesters-1:0][NumRequesters-1:0] above           [NumVcs]
 );
 
   localparam int unsigned Straight = int'(opposite_port(PortWidth'(PortId)));
@@ -182,9 +184,12 @@ module fa_alloc_out_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       send_valid |-> send_flit == flit_of[grant_input]);
 
+  // An entering VC2 flit may leave on the reserved credit, which is not counted
+  // in cred_avail
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      send_valid && send_vc < VcWidth'(NumVcs) |-> cred_avail[send_vc]);
+      send_valid && send_vc < VcWidth'(NumVcs) && !(send_vc == VcWidth'(Vc2) && !granted[Straight])
+      |-> cred_avail[send_vc]);
 
   a_vc2_entering :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -197,31 +202,54 @@ module fa_alloc_out_chk
   a_enter_wait :
   assert property (@(posedge clk) disable iff (!rst_n) enter_wait == wait_expected);
 
+  // Entering VC2 grant, and the heads that still wait besides it
+  logic enter_expected;
+  logic other_expected;
+
+  assign enter_expected = send_valid && send_vc == VcWidth'(Vc2) && !granted[Straight];
+
+  always_comb begin
+    other_expected = 1'b0;
+    for (int i = 0; i < NumPorts; i++) begin
+      logic entering;
+      entering = i != PortId && !mgmt_continues(PortWidth'(i), PortWidth'(PortId));
+      if (entering && vc2_wait[i] && !(enter_expected && granted[i])) other_expected = 1'b1;
+    end
+  end
+
+  a_send_enter :
+  assert property (@(posedge clk) disable iff (!rst_n) send_enter == enter_expected);
+
+  a_enter_wait_other :
+  assert property (@(posedge clk) disable iff (!rst_n) enter_wait_other == other_expected);
+
 endmodule
 
 bind fa_alloc_out fa_alloc_out_chk #(
     .PortId    (PortId),
     .SlotsPerVc(SlotsPerVc)
 ) u_alloc_out_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .port_en     (cfg.port_en),
-    .tok_valid   (tok.valid[PortId]),
-    .cred_avail  (out.cred_avail),
-    .cred_nonmark(out.cred_nonmark),
-    .mark_last   (out.mark_last),
-    .named       (named),
-    .nom_slot    (slot),
-    .nom_flit    (flit),
-    .vc2_wait    (vc2_wait),
-    .granted     (grant.grant),
-    .grant_mark  (grant.mark),
-    .send_valid  (out.send_valid),
-    .send_vc     (out.send_vc),
-    .send_flit   (out.send_flit),
-    .enter_wait  (out.enter_wait),
-    .armed_q     (u_grant.armed_q),
-    .above       (u_grant.above)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .port_en         (cfg.port_en),
+    .tok_valid       (tok.valid[PortId]),
+    .cred_avail      (out.cred_avail),
+    .cred_nonmark    (out.cred_nonmark),
+    .mark_last       (out.mark_last),
+    .named           (named),
+    .nom_slot        (slot),
+    .nom_flit        (flit),
+    .vc2_wait        (vc2_wait),
+    .granted         (grant.grant),
+    .grant_mark      (grant.mark),
+    .send_valid      (out.send_valid),
+    .send_vc         (out.send_vc),
+    .send_flit       (out.send_flit),
+    .enter_wait      (out.enter_wait),
+    .enter_wait_other(out.enter_wait_other),
+    .send_enter      (out.send_enter),
+    .armed_q         (u_grant.armed_q),
+    .above           (u_grant.above)
 );
 
 // verilator coverage_on

@@ -1,5 +1,5 @@
 // Cover points of a torus output stage: every input on every legal VC, VC2
-// contention and the owed requesters
+// contention, the reserved credit and the owed requesters
 
 module fa_alloc_out_cov
   import fa_pkg::*;
@@ -9,8 +9,8 @@ module fa_alloc_out_cov
     input logic                                        clk,
     input logic                                        rst_n,
     input logic [       NumVcs-1:0][NumRequesters-1:0] named,
-    input logic [NumRequesters-1:0]                    ask        [NumVcs],
-    input logic [NumRequesters-1:0]                    blocked    [NumVcs],
+    input logic [NumRequesters-1:0]                    ask         [NumVcs],
+    input logic [NumRequesters-1:0]                    blocked     [NumVcs],
     input logic [NumRequesters-1:0]                    req_granted,
     input logic [       NumVcs-1:0]                    vc_grant,
     input logic [     NumPorts-1:0]                    granted,
@@ -18,7 +18,9 @@ module fa_alloc_out_cov
     input logic                                        grant_mark,
     input logic                                        send_valid,
     input logic [      VcWidth-1:0]                    send_vc,
-    input logic                                        enter_wait
+    input logic                                        enter_wait,
+    input logic [       NumVcs-1:0]                    cred_avail,
+    input logic                                        cred_nonmark
 );
 
   default clocking cb @(posedge clk);
@@ -131,6 +133,12 @@ module fa_alloc_out_cov
   `FA_COVER(c_owed_keeps_group, kept)
   `FA_COVER(c_granted_after_losing_to_all, granted_last)
 
+  // Only the reserved credit is left, so a straight VC2 nomination waits
+  localparam int unsigned Straight = int'(opposite_port(PortWidth'(PortId)));
+
+  `FA_COVER(c_vc2_straight_held_by_reserve,
+            vc2_nominee[Straight] && !cred_avail[Vc2] && cred_nonmark)
+
   `undef FA_COVER
 
 endmodule
@@ -138,17 +146,19 @@ endmodule
 bind fa_alloc_out fa_alloc_out_cov #(
     .PortId(PortId)
 ) u_alloc_out_cov (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .named      (named),
-    .ask        (u_grant.ask),
-    .blocked    (u_grant.blocked),
-    .req_granted(u_grant.granted),
-    .vc_grant   (vc_grant),
-    .granted    (grant.grant),
-    .vc2_wait   (vc2_wait),
-    .grant_mark (grant.mark),
-    .send_valid (out.send_valid),
-    .send_vc    (out.send_vc),
-    .enter_wait (out.enter_wait)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .named       (named),
+    .ask         (u_grant.ask),
+    .blocked     (u_grant.blocked),
+    .req_granted (u_grant.granted),
+    .vc_grant    (vc_grant),
+    .granted     (grant.grant),
+    .vc2_wait    (vc2_wait),
+    .grant_mark  (grant.mark),
+    .send_valid  (out.send_valid),
+    .send_vc     (out.send_vc),
+    .enter_wait  (out.enter_wait),
+    .cred_avail  (out.cred_avail),
+    .cred_nonmark(out.cred_nonmark)
 );

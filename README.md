@@ -188,7 +188,7 @@ by the make target named beside it.
 | Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
-| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met. The output slice, local slice, flush unit and management unit pass at both corners on this tree. The east input slice passed on the tree before the entering room hint and has not finished a layout of this tree, and `fa_input_slice_local` has not been laid out (see known issues) | `make pnr` |
+| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met. The output slice, local slice, flush unit and management unit passed at both corners on the tree with the entering room hint, before the reserved VC2 credit replaced it. The east input slice passed on the tree before the hint, no slice was laid out after the reserved credit, and `fa_input_slice_local` has not been laid out (see known issues) | `make pnr` |
 
 Block layouts, each from `make pnr BLOCK=<block>` and read by `make pnr-check`
 (slack in ps against the block's budgets, cells without fillers and tap cells,
@@ -233,10 +233,12 @@ the suite, and `make ci` lists it without counting it.
   off that path, but the path from the port enable register of the management
   unit through its buffer tree, an output stage's arbiter and the grant into
   the input slice's slot state and return counter then gave +179 ps. The
-  entering room hint of the VC2 handback fix (design review P11) since added a
+  entering room hint of the VC2 handback fix (design review P11) then added a
   path from the `*_in_mark_ack` pins, with their 500 ps input delay, through
-  the output port into the input stages' pointers, which is the worst path of
-  this tree. The flat synthesis meets 2.5 ns with margin (table above).
+  the output port into the input stages' pointers, which was the worst path of
+  that tree. The reserved credit (design review P14) removed the hint and that
+  path, and the slice synthesis has not been run again since. The flat
+  synthesis met 2.5 ns with margin on the tree with the hint (table above).
 - The progress proofs cover each stage on its own with free inputs, and they
   prove the step facts behind the bounds, not the count of cycles, which
   follows from them by counting. A proof with the summed measure did not close
@@ -249,10 +251,10 @@ the suite, and `make ci` lists it without counting it.
 - The per-branch count of `fa_alloc_in_chk` (`a_progress_bound`, N = 18,240)
   also counts cycles in which a flush token or release marker takes the
   output, which the bound of "Progress bound" in the architecture leaves out.
-- The owed rule of the output stages needs the reserved VC2 credit of the
-  VC2 handoff (see "Progress bound" in the architecture). Until that handoff
-  is merged, the entering room hint is in place and an owed entering flit can
-  let a mark request take the freed credit.
+- The owed rule of the output stages relies on the reserved VC2 credit of a
+  mark handoff (see "Progress bound" in the architecture). No test or cover
+  point shows an owed entering flit at an output that holds a reserved
+  credit, so that case rests on the argument there.
 - The proofs cut the management unit's outputs and hold the configuration at
   symbolic legal values, so the management unit is not covered by them.
 - The torus and management benches are built without coverage, because a
@@ -273,14 +275,46 @@ the suite, and `make ci` lists it without counting it.
   no longer reaches with the two-stage allocator. It has not been run against
   a deliberate test bug. The bubble returned to the dateline output in
   `router.vc2_mark` comes from the peer model, not from a downstream router.
-- The entering room hint (design review P11) lets a VC2 flit waiting to enter
-  be nominated in the cycle of a fresh acknowledgement, so that it can leave
-  on the freed credit in the next cycle. It is nominated there only if its
-  bank picks that output in that cycle, and granted only if the output's VC
-  round robin picks VC2. Heavy spike traffic could miss the window again and
-  again, as the one-cycle allocator could. The handback bound assertion of
-  the output port checker (16 handbacks in a row while a flit waits) would
-  report such a run, and an extreme but legal schedule could also trip it.
+- The reserved VC2 credit (design review P14) bounds the handbacks per
+  output: while entering flits wait at an output, its mark is released at
+  most once before one of them leaves there, which `a_handback_bound` of the
+  output port checker asserts. The bound is not per flit. Which waiting flit
+  takes the reserved credit is up to the output stage's round robin, so a
+  flit at one entering input can see several handoffs while other entering
+  inputs go first, and the `vc2_handoff` model, which picks freely among
+  them, shows no bound per flit. The model covers a ring of 2 with one and
+  two credits, two entering inputs per output and an acknowledgement one
+  cycle slower than the request. It leaves out rings of 3, longer links, port
+  disables while VC2 is busy, the spike VCs and any wait of a flit leaving
+  the ring.
+- `router.vc2_entry_saturated` and `torus.vc2_entry_saturated` fail on this
+  tree and are listed as known. Both finish their remote accesses and VC2
+  entries but stop on their own load check, which expects every spike VC of
+  the loaded outputs to have its credit out in at least 50% of the loaded
+  cycles. In `router.vc2_entry_saturated` seed 1 (4,049 loaded cycles, 315
+  handoffs, 285 to 315 VC2 flits sent on each of the east, north and south
+  outputs) the lowest share was 14.6% on north VC1. In
+  `torus.vc2_entry_saturated` seed 1 (2 by 3 torus, 2,547 loaded cycles, 372
+  remote accesses, 783 VC2 entries, 293 handoffs) it was 22.3% on the VC0 of
+  link (1,0) west. Whether the spike load or the router keeps those VCs
+  below the expected share has not been found out, and neither test was run
+  on the tree before the reserved credit.
+- The new cover points of the reserved credit were read from the coverage
+  data of the eleven other router tests run on this tree, not from the test
+  list. `c_reserve_set` (6 hits) and `c_reserve_request_waits` (3) were hit.
+  `c_reserve_with_mark`, `c_reserve_cleared_idle`, `c_ack_with_request`,
+  `c_reserve_late_entry` and `c_vc2_straight_held_by_reserve` were not, and
+  `router.vc2_entry_saturated`, which stops before it writes its coverage,
+  may hit them.
+- A reservation holds straight VC2 flits back from its credit for as long as
+  an entering flit waits and is not granted, for example while its input
+  stage nominates spikes to other outputs. No test measures how long a
+  straight flit waits behind a reservation.
+- The output stage harness of the `progress`, `search` and `lasso` formal
+  tasks assumes that a credit, once shown as available, stays available until
+  it is spent. A reservation set by a release takes the last VC2 credit away
+  from straight flits without a send, so on VC2 the assumption no longer
+  matches the output port. Those tasks were not run on this tree.
 - The VC2 model of `make model` checks that a drain can always finish in some
   order of its events. The handback livelock depends on the cycle in which
   the room reaches the input stage, which the message-level model does not
@@ -316,9 +350,13 @@ the suite, and `make ci` lists it without counting it.
   checker run, and every check passed. In a later run under a load average of
   13 to 16, `flush_msgs` stopped at its limit after 398 s, with an earlier
   `flush_pipe`. The run script does not record how many states a model had
-  reached when it was stopped. The VC2 model covers rings of 2 and 3 with one
-  credit per link (two on the ring of 2), and treats a disable and enable of a
-  ring as one step with VC2 empty.
+  reached when it was stopped. In one `make model` run of this tree under a
+  load average of 10 to 14, with bench builds beside it, every one of the 18
+  checks passed, `flush_msgs` took 291 s and `flush_pipe` 284 s, close to the
+  limit, and the six `vc2_handoff` runs took 151 s together, of which
+  `vc2_handoff_credits2` took 108 s (142,866 states). The VC2 model covers
+  rings of 2 and 3 with one credit per link (two on the ring of 2), and treats
+  a disable and enable of a ring as one step with VC2 empty.
 - Remote writes are posted. Software must keep the outstanding-request rule of
   "Remote access" in the specification. Breaking it can stop VC2, and no test
   runs that case.
@@ -432,8 +470,12 @@ the suite, and `make ci` lists it without counting it.
 - The input slices have not finished a layout of this tree. The entering room
   hint (design review P11) added the `out_nonmark_hint` port between the
   output and input slices and a path from the `*_in_mark_ack` pins through
-  the output port into the input stages, and the budgets in the SDC come from
-  `make pnr-budgets` on this tree's `make synth-slices` netlist. The east
+  the output port into the input stages. The reserved credit (design review
+  P14) replaced that port by `out_cred_nonmark`, which comes from the output
+  port's registers, and gave the output port one more register. The SDC
+  budgets of `out_cred_nonmark` are those that `make pnr-budgets` measured for
+  `out_nonmark_hint` on the `make synth-slices` netlist of the tree with the
+  hint, and have not been measured again. The east
   input slice passed on the tree before the hint (table above), and its run
   on this tree and the first run of `fa_input_slice_local` were still in
   detailed routing (about 5,000 violations after the first pass, each pass

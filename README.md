@@ -185,7 +185,7 @@ by the make target named beside it.
 | Branch coverage of the RTL | at least 90% | 96.9% (281 of 290 points) | `make coverage` |
 | Cover points of the test plan | every point hit | 126 of 126 hit | `make coverage` |
 | Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved, reachability covers reached. The progress facts of the input stage (`formal-progress-in`, depth 2) and of the output stages (`formal-progress-out`, depth 4) proved, the count of cycles itself asserted in simulation only (see known issues) | `make formal` |
-| Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
+| Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | not measured on this tree as a whole. The five rows drawn after the merge of the reserved credit were run with `dv/mutants/run.sh`, the script of `make mutants`: M39 to M42 killed by `mc_alloc.eligibility.1`, M43 waived with its reason. The other 25 live rows have not been run on this tree, and M09 left the table with its text (see known issues) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
 | Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met. The output slice, local slice, flush unit and management unit passed at both corners on the tree with the entering room hint, before the reserved VC2 credit replaced it. The east input slice passed on the tree before the hint, no slice was laid out after the reserved credit, and `fa_input_slice_local` has not been laid out (see known issues) | `make pnr` |
@@ -251,6 +251,12 @@ the suite, and `make ci` lists it without counting it.
 - The per-branch count of `fa_alloc_in_chk` (`a_progress_bound`, N = 18,240)
   also counts cycles in which a flush token or release marker takes the
   output, which the bound of "Progress bound" in the architecture leaves out.
+- Mutation row M43 is waived. Its fault makes the local input stage build its
+  bubble from the local output's grant mark, which the local output stage
+  drives at 0, so no test can tell it from the real tree. An eqy proof of the
+  local input stage with that mark tied low did not finish in 15 minutes.
+  Rows M09 and M32 left the table as line-gone, because the reserved credit
+  realigned their statements, and M09 was the waived row before.
 - The owed rule of the output stages relies on the reserved VC2 credit of a
   mark handoff (see "Progress bound" in the architecture). No test or cover
   point shows an owed entering flit at an output that holds a reserved
@@ -279,7 +285,7 @@ the suite, and `make ci` lists it without counting it.
   output: while entering flits wait at an output, its mark is released at
   most once before one of them leaves there, which `a_handback_bound` of the
   output port checker asserts. The bound is not per flit. Which waiting flit
-  takes the reserved credit is up to the output stage's round robin, so a
+  takes the reserved credit is up to the output stage's arbiters, so a
   flit at one entering input can see several handoffs while other entering
   inputs go first, and the `vc2_handoff` model, which picks freely among
   them, shows no bound per flit. The model covers a ring of 2 with one and
@@ -287,8 +293,8 @@ the suite, and `make ci` lists it without counting it.
   cycle slower than the request. It leaves out rings of 3, longer links, port
   disables while VC2 is busy, the spike VCs and any wait of a flit leaving
   the ring.
-- `router.vc2_entry_saturated` and `torus.vc2_entry_saturated` fail on this
-  tree and are listed as known. Both finish their remote accesses and VC2
+- `router.vc2_entry_saturated` and `torus.vc2_entry_saturated` failed on the
+  tree before the allocator of design review P12 and are listed as known. Both finish their remote accesses and VC2
   entries but stop on their own load check, which expects every spike VC of
   the loaded outputs to have its credit out in at least 50% of the loaded
   cycles. In `router.vc2_entry_saturated` seed 1 (4,049 loaded cycles, 315
@@ -298,10 +304,13 @@ the suite, and `make ci` lists it without counting it.
   remote accesses, 783 VC2 entries, 293 handoffs) it was 22.3% on the VC0 of
   link (1,0) west. Whether the spike load or the router keeps those VCs
   below the expected share has not been found out, and neither test was run
-  on the tree before the reserved credit.
-- The new cover points of the reserved credit were read from the coverage
-  data of the eleven other router tests run on this tree, not from the test
-  list. `c_reserve_set` (6 hits) and `c_reserve_request_waits` (3) were hit.
+  on the tree before the reserved credit. On this tree
+  `router.vc2_entry_saturated` seed 1 (run by hand with the arguments of
+  `make test`) stops on the same check, 14.0% on north VC1 over 4,268 loaded
+  cycles with 331 handoffs, and `torus.vc2_entry_saturated` was not run.
+- The cover points of the reserved credit were read from the coverage data
+  of eleven other router tests run on the tree before the allocator of design
+  review P12, not from the test list. `c_reserve_set` (6 hits) and `c_reserve_request_waits` (3) were hit.
   `c_reserve_with_mark`, `c_reserve_cleared_idle`, `c_ack_with_request`,
   `c_reserve_late_entry` and `c_vc2_straight_held_by_reserve` were not, and
   `router.vc2_entry_saturated`, which stops before it writes its coverage,

@@ -181,9 +181,9 @@ by the make target named beside it.
 | Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | 46 cycles against a bound of 50 (longest path 14 links) | `make test` (`torus.release_latency`) |
 | Clock, ASAP7 slow corner, flat synthesis | 400 MHz (2.5 ns), no negative slack | worst setup slack +258.6 ps, no negative slack, 79,654 cells, 29,117 um2 | `make synth` |
 | Clock, ASAP7 slow corner, synthesis with the slice hierarchy kept | at least +250 ps worst setup slack | not met. +172.8 ps (see known issues) | `make synth-slices` |
-| Line coverage of the RTL | at least 90% | 99.6% (275 of 276 points) | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 96.9% (281 of 290 points) | `make coverage` |
-| Cover points of the test plan | every point hit | 126 of 126 hit | `make coverage` |
+| Line coverage of the RTL | at least 90% | 99.6% (275 of 276 points), on the tree before the merge of the reserved credit (not run on this tree) | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 96.9% (281 of 290 points), on the tree before the merge of the reserved credit (not run on this tree) | `make coverage` |
+| Cover points of the test plan | every point hit | 126 of 126 hit, on the tree before the merge of the reserved credit (not run on this tree) | `make coverage` |
 | Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved, reachability covers reached. The progress facts of the input stage (`formal-progress-in`, depth 2) and of the output stages (`formal-progress-out`, depth 4) proved, the count of cycles itself asserted in simulation only (see known issues) | `make formal` |
 | Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | not measured on this tree as a whole. The five rows drawn after the merge of the reserved credit were run with `dv/mutants/run.sh`, the script of `make mutants`: M39 to M42 killed by `mc_alloc.eligibility.1`, M43 waived with its reason. The other 25 live rows have not been run on this tree, and M09 left the table with its text (see known issues) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |

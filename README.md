@@ -7,8 +7,9 @@ it to every output the entry names, and tells the local core when all spikes
 of a timestep have arrived. One instance sits in every tile, and the same
 netlist serves every position of tori from 1x1 to 256x256.
 
-This is version 1.1 of the router, a pre-release. A release passes `make pnr`,
-and not every block layout of this version passes it yet (see known issues).
+This is version 1.1 of the router, a pre-release. A release passes `make pnr`
+and has no liveness weakness open, and this version still has both open (see
+known issues).
 Its `ID` register reads `0x46410181`.
 
 ```
@@ -188,24 +189,30 @@ by the make target named beside it.
 | Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
-| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | not met. The output slice, local slice, flush unit and management unit passed at both corners on the tree with the entering room hint, before the reserved VC2 credit replaced it. The east input slice passed on the tree before the hint, no slice was laid out after the reserved credit, and `fa_input_slice_local` has not been laid out (see known issues) | `make pnr` |
+| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met on commit f79c72e by all six blocks. Of the blocks that changed since, the output slice passed on this RTL and the input slices have not finished (table below) | `make pnr` |
 
 Block layouts, each from `make pnr BLOCK=<block>` and read by `make pnr-check`
-(slack in ps against the block's budgets, cells without fillers and tap cells,
-area of the die). Every row but the east input slice was laid out on this
-tree with the budgets in the SDC. The east input slice row is from the tree
-before the entering room hint of the output slices (design review P11), which
-added one port to the input and output slice wrappers and changed the
-budgets.
+(slack in ps against the block's budgets in the SDC, cells without fillers and
+tap cells, area of the die). Every block passed on commit f79c72e. The input
+and output slices changed after that commit (the turn checks of management
+hops and the reserved VC2 credit), so their rows also give the runs on commit
+1873e2c, whose RTL is that of this tree. The local slice, the flush unit and
+the management unit are the same RTL on both commits.
 
-| Block | Cells | Macros | Area (um2) | WC setup | BC setup | WC hold | BC hold | DRC | Unrouted |
-|---|---|---|---|---|---|---|---|---|---|
-| `fa_input_slice` (east, with its three macros), tree before the hint | 16,243 | 3 | 11,776 | +8.4 | +92.5 | +52.7 | +18.4 | 0 | 0 |
-| `fa_input_slice_local` (with its three macros) | not laid out | - | - | - | - | - | - | - | - |
-| `fa_output_slice` (east) | 2,048 | 0 | 1,360 | +56.3 | +134.1 | +36.5 | +25.6 | 0 | 0 |
-| `fa_local_slice` | 3,819 | 0 | 1,987 | +24.1 | +192.4 | +33.2 | +24.1 | 0 | 0 |
-| `fa_flush_unit` | 690 | 0 | 217 | +51.4 | +168.3 | +34.9 | +19.7 | 0 | 0 |
-| `fa_mgmt` | 13,353 | 0 | 4,338 | +4.1 | +82.0 | +38.6 | +21.1 | 0 | 0 |
+| Block | Commit | Cells | Macros | Area (um2) | WC setup | BC setup | WC hold | BC hold | DRC | Unrouted |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `fa_input_slice` (east, with its three macros) | f79c72e | 16,418 | 3 | 11,776 | +13.5 | +93.7 | +44.1 | +18.7 | 0 | 0 |
+| `fa_input_slice` (east) | 1873e2c | not finished | - | - | - | - | - | - | - | - |
+| `fa_input_slice_local` (with its three macros) | f79c72e | 15,706 | 3 | 11,776 | +15.8 | +99.6 | +43.7 | +18.0 | 0 | 0 |
+| `fa_input_slice_local` | 1873e2c | not finished | - | - | - | - | - | - | - | - |
+| `fa_output_slice` (east) | f79c72e | 2,048 | 0 | 1,360 | +56.3 | +134.1 | +36.5 | +25.6 | 0 | 0 |
+| `fa_output_slice` (east) | 1873e2c | 2,092 | 0 | 1,391 | +35.7 | +195.3 | +30.2 | +31.5 | 0 | 0 |
+| `fa_local_slice` | f79c72e | 3,819 | 0 | 1,987 | +24.1 | +192.4 | +33.2 | +24.1 | 0 | 0 |
+| `fa_flush_unit` | f79c72e | 690 | 0 | 217 | +51.4 | +168.3 | +34.9 | +19.7 | 0 | 0 |
+| `fa_mgmt` | f79c72e | 13,353 | 0 | 4,338 | +4.1 | +82.0 | +38.6 | +21.1 | 0 | 0 |
+
+Each input slice took about 2 hours and 15 minutes on two threads of the
+8-core machine while other builds kept it at a load average of 10 to 30.
 
 The synthesis figures have ideal clocks and no wire load. The line and branch
 figures count Verilator's points (a line point is a block of statements, a
@@ -468,23 +475,16 @@ the suite, and `make ci` lists it without counting it.
   torus bench (cores 0 and 1), at a load average of 9 to 15. The management
   bench took 67 s and 169 s, but took most of its objects from the compiler
   cache of an earlier build, so its figure is not that of a clean build.
-- The input slices have not finished a layout of this tree. The entering room
-  hint (design review P11) added the `out_nonmark_hint` port between the
-  output and input slices and a path from the `*_in_mark_ack` pins through
-  the output port into the input stages. The reserved credit (design review
-  P14) replaced that port by `out_cred_nonmark`, which comes from the output
-  port's registers, and gave the output port one more register. The SDC
-  budgets of `out_cred_nonmark` are those that `make pnr-budgets` measured for
-  `out_nonmark_hint` on the `make synth-slices` netlist of the tree with the
-  hint, and have not been measured again. The east
-  input slice passed on the tree before the hint (table above), and its run
-  on this tree and the first run of `fa_input_slice_local` were still in
-  detailed routing (about 5,000 violations after the first pass, each pass
-  taking 20 to 30 minutes) when this version was handed over. The local input
-  slice is the same module built for the local port, and its budgets are in
-  the SDC.
-- The east input slice passed WC setup by 8.4 ps only on the tree before the
-  hint, and the management unit passes it by 4.1 ps on this tree.
+- The input slices of this RTL have not finished a layout. Both passed on
+  commit f79c72e (table above), and their runs on commit 1873e2c, which add
+  the turn checks of management hops and take the entering VC2 room from
+  `out_cred_nonmark` in place of the entering room hint, were still running
+  when this version was handed over. The SDC budgets of `out_cred_nonmark`
+  are those that `make pnr-budgets` measured for `out_nonmark_hint` on the
+  `make synth-slices` netlist of the tree with the hint, and have not been
+  measured again.
+- The management unit passes WC setup by 4.1 ps only, and the input slices by
+  13.5 and 15.8 ps on commit f79c72e.
 - The router's top-level assembly is not laid out, because the router, about
   80,000 cells with 15 macros, is past what a layout on these machines can
   take, and an assembly of the laid-out blocks with the flow's hierarchical

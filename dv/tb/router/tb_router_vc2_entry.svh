@@ -2,6 +2,13 @@
 
 localparam int EntryWordBase = RegTable + 'h30;
 localparam int EntryTree = 70;
+localparam int EntryLoadedCycles = 6000;
+
+// The peers return credits 6 cycles after the flit, as a neighbour whose
+// outputs are busy would. With one credit a VC that sends again as soon as its
+// credit is back has it out in d of every d + 3 cycles, which is exactly 50%
+// with the idle return of 3, so busy VCs could not pass the 50% check there.
+localparam int EntryCreditDelay = 6;
 
 typedef struct {
   flit_t flit;
@@ -285,30 +292,46 @@ task automatic entry_transit_driver();
   end
 endtask
 
+// Every stream that feeds a checked channel on its own still has spikes
 function automatic bit entry_spikes_left();
   int left;
   if (core.beats.size() < 4) return 0;
-  for (int p = 0; p < 4; p++) begin
-    int other;
-    `GET_PEER(p, left, tx_queue_0.size())
-    `GET_PEER(p, other, tx_queue_1.size())
-    if (left + other < 4) return 0;
-  end
-  return 1;
+  `GET_PEER(South, left, tx_queue_1.size())
+  if (left < 4) return 0;
+  `GET_PEER(North, left, tx_queue_1.size())
+  if (left < 4) return 0;
+  `GET_PEER(West, left, tx_queue_0.size())
+  if (left < 4) return 0;
+  `GET_PEER(South, left, tx_queue_0.size())
+  if (left < 4) return 0;
+  `GET_PEER(North, left, tx_queue_0.size())
+  return left >= 4;
 endfunction
 
 // Router (1,1) of a 2 by 3 torus: the x rings have 2 tiles and the y rings 3.
 // Management flits never go straight in such rings, so every VC2 flit enters
 // a ring, and with one credit per output each needs the mark handed to it.
 task automatic test_vc2_entry_saturated();
-  int routes[5][4] = '{
-      '{West, West, North, South},
-      '{East, North, South, -1},
-      '{South, Local, -1, -1},
-      '{North, Local, -1, -1},
+  // Spike streams by input, VC and output. At (1,1) of this torus the east
+  // output is the x dateline, so its VC1 is fed by the core and by west VC0
+  // spikes going straight. A VC1 spike can only go straight on VC1, so north
+  // VC1 is fed by south VC1 spikes alone and south VC1 by north VC1 spikes.
+  // Every checked channel therefore gets a stream of its own, and the counts
+  // give each stream about the spikes that its share of the output takes in
+  // the loaded cycles.
+  int stream_port[8] = '{South, North, West, South, North, East, West, Local};
+  int stream_vc[8] = '{1, 1, 0, 0, 0, 1, 1, 0};
+  int stream_outs[8][4] = '{
+      '{North, North, North, North},
+      '{South, South, South, South},
+      '{East, East, East, East},
+      '{North, North, North, Local},
+      '{South, South, South, Local},
+      '{West, North, South, Local},
+      '{North, South, North, South},
       '{East, West, North, South}
   };
-  int per_input = 900;
+  int stream_percent[8] = '{100, 100, 100, 70, 70, 100, 80, 150};
   int step = step_now;
   real lowest = 100.0;
   string lowest_name = "";
@@ -319,7 +342,7 @@ task automatic test_vc2_entry_saturated();
   configure(2, 3, 1, 1, 'hF);
   if (!dateline_out(East, 1, 1, 2, 3) || !dateline_in(East, 1, 1, 2, 3))
     fail("tb", "the east link of (1,1) is not the x dateline");
-  for (int p = 0; p < 4; p++) set_credit_delay(p, 3, 3);
+  for (int p = 0; p < 4; p++) set_credit_delay(p, EntryCreditDelay, EntryCreditDelay);
   core.ready_percent = 100;
   core.max_gap = 0;
   for (int w = 0; w < 8; w++) begin
@@ -328,17 +351,14 @@ task automatic test_vc2_entry_saturated();
   end
   apb.write_word(RegRemoteTimeout, 0);
 
-  // Spikes on every live VC toward every output. The east input is a dateline
-  // input, so it sends on VC1 only, and a west VC1 spike would cross the east
-  // dateline a second time, so west VC1 spikes turn.
-  for (int p = 0; p < 5; p++)
-    for (int i = 0; i < per_input; i++) begin
-      int out;
-      int vc = p == East ? 1 : pick(0, 1);
-      do out = routes[p][pick(0, 3)]; while (out < 0 || (p == West && vc == 1 && out == East));
-      if (p == Local) void'(core_spike(step, EntryTree + out));
-      else void'(peer_spike(p, vc, step, EntryTree + out));
+  foreach (stream_port[k]) begin
+    int count = EntryLoadedCycles * stream_percent[k] / (100 * (EntryCreditDelay + 3));
+    for (int i = 0; i < count; i++) begin
+      int out = stream_outs[k][pick(0, 3)];
+      if (stream_port[k] == Local) void'(core_spike(step, EntryTree + out));
+      else void'(peer_spike(stream_port[k], stream_vc[k], step, EntryTree + out));
     end
+  end
 
   for (int p = 0; p < 4; p++) begin
     entry_mark[p] = dateline_out(p, pos_x, pos_y, width, height);

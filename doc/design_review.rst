@@ -534,8 +534,10 @@ RTL, and P14 from the known issues of the fix of P11.
        flits entering at every tile while every spike VC of those outputs is
        saturated, long enough for many handoffs, every remote access
        completing), and the reservation and handback bound assertions of
-       ``fa_output_port_chk``. Both saturation tests stop on their own spike
-       load check on this tree (listed in the known issues). The model leaves
+       ``fa_output_port_chk``. Both saturation tests pass. Their spike VCs
+       have one credit, so their links are made longer than an idle
+       neighbour's return of 3 cycles, at which a busy VC has its credit out
+       in exactly 50% of the cycles. The model leaves
        out rings of 3, links longer than one cycle apart from the slow
        acknowledgement, and any wait of a flit leaving the ring, which it lets
        leave at once.

@@ -575,45 +575,56 @@
       running--;
     endtask
 
-    // Every core still has spikes or tokens to send
+    // Every core still has spikes to inject
     function bit loaded();
-      foreach (tiles[i]) if (core_commands[tiles[i]].size() == 0) return 0;
+      foreach (tiles[i]) if (tokens_taken[tiles[i]] != 0) return 0;
       return 1;
     endfunction
 
+    // One tree per ring and direction, sent on at every tile, with its source
+    // at the tile after the dateline. VC0 leaving that tile can only carry its
+    // own core's spikes, because the flits it receives from behind crossed the
+    // dateline on VC1. From there the spikes take every spike VC of the ring
+    // in that direction, on VC0 up to the dateline and on VC1 for one more lap,
+    // and the rest of the ring is kept busy by backpressure. Sources at other
+    // tiles would share those first VC0 channels' local input with more trees.
     function void ring_trees(int first);
       int tree = first;
       for (int y = 0; y < height; y++)
         for (int direction = East; direction <= West; direction++) begin
-          for (int x = 0; x < width; x++) begin
+          for (int x = 0; x < width; x++)
             env.set_mask(x, y, tree, (1 << direction) | (1 << Local));
-            env.add_user(env.tile_of(x, y), tree);
-          end
+          env.add_user(env.tile_of(direction == East ? 0 : width - 1, y), tree);
           tree++;
         end
       for (int x = 0; x < width; x++)
         for (int direction = North; direction <= South; direction++) begin
-          for (int y = 0; y < height; y++) begin
+          for (int y = 0; y < height; y++)
             env.set_mask(x, y, tree, (1 << direction) | (1 << Local));
-            env.add_user(env.tile_of(x, y), tree);
-          end
+          env.add_user(env.tile_of(x, direction == North ? 0 : height - 1), tree);
           tree++;
         end
     endfunction
 
-    task entry_run(int run_width, int run_height, int steps, int per_tree);
+    // The spikes go in one step. A step boundary holds every core until its
+    // router has released, which drains the spike VCs while remote accesses
+    // still run.
+    task entry_run(int run_width, int run_height, int per_tree);
       int timeout = 30000;
       real lowest = 100.0;
       string lowest_name = "";
       env.prepare_run(run_width, run_height);
-      env.random_links(0, 2, 1, 1);
+      // Every link is two cycles long each way. At the end of a tree the
+      // spike only ejects, so the last VC of a ring has its credit out in
+      // 2L + 3 cycles of a loop that the slowest hop of the ring sets. With
+      // one delay everywhere that is 7 of about 10 cycles, while with links
+      // of 0 to 2 cycles it falls to 3 of 10.
+      env.random_links(2, 2, 1, 1);
       ring_trees(32);
       foreach (tiles[i]) begin
         knob_gap[tiles[i]] = 0;
         knob_ready[tiles[i]] = 100;
-        foreach (tree_users[tiles[i]][j])
-          for (int step = 0; step < steps; step++)
-            env.add_spikes(tiles[i], step, tree_users[tiles[i]][j], per_tree);
+        foreach (tree_users[tiles[i]][j]) env.add_spikes(tiles[i], 0, tree_users[tiles[i]][j], per_tree);
       end
       env.bring_up();
       views_true();
@@ -622,7 +633,7 @@
       mgmt_marks_on = 1;
 
       // Spikes load every VC before the first remote access starts
-      env.run_steps_all(0, steps);
+      env.run_steps_all(0, 1);
       repeat (100) @(posedge clk);
       mgmt_measuring = 1;
       stop = 0;
@@ -647,6 +658,9 @@
             real share;
             if (!port_mask[t][p] || (v == 0 && link_dateline[t][p])) continue;
             share = 100.0 * real'(credit_out_cycles[t][p][v]) / real'(measured_cycles);
+            if (trace)
+              $display("vc2_entry_saturated %s VC%0d: credit out in %0.1f%% of the loaded cycles",
+                       env.link_name(t, p), v, share);
             if (share < lowest) begin
               lowest = share;
               lowest_name = $sformatf("%s VC%0d", env.link_name(t, p), v);
@@ -663,15 +677,15 @@
       if (handoffs_measured < 200)
         fail("vc2_entry_saturated", $sformatf("only %0d mark handoffs under load, expected at least 200",
                                               handoffs_measured));
-      env.finish_run(steps);
+      env.finish_run(1);
       mgmt_marks_on = 0;
       words_check("at the end");
     endtask
 
     task test_vc2_entry_saturated();
       watchdog_cycles = cycle + 100000;
-      entry_run(2, 3, 3, 30);
-      entry_run(3, 2, 3, 30);
+      entry_run(2, 3, 300);
+      entry_run(3, 2, 300);
     endtask
 
   endclass

@@ -288,25 +288,27 @@ the suite, and `make ci` lists it without counting it.
   cycle slower than the request. It leaves out rings of 3, longer links, port
   disables while VC2 is busy, the spike VCs and any wait of a flit leaving
   the ring.
-- `router.vc2_entry_saturated` and `torus.vc2_entry_saturated` fail on this
-  tree and are listed as known. Both finish their remote accesses and VC2
-  entries but stop on their own load check, which expects every spike VC of
-  the loaded outputs to have its credit out in at least 50% of the loaded
-  cycles. In `router.vc2_entry_saturated` seed 1 (4,049 loaded cycles, 315
-  handoffs, 285 to 315 VC2 flits sent on each of the east, north and south
-  outputs) the lowest share was 14.6% on north VC1. In
-  `torus.vc2_entry_saturated` seed 1 (2 by 3 torus, 2,547 loaded cycles, 372
-  remote accesses, 783 VC2 entries, 293 handoffs) it was 22.3% on the VC0 of
-  link (1,0) west. Whether the spike load or the router keeps those VCs
-  below the expected share has not been found out, and neither test was run
-  on the tree before the reserved credit.
-- The new cover points of the reserved credit were read from the coverage
-  data of the eleven other router tests run on this tree, not from the test
-  list. `c_reserve_set` (6 hits) and `c_reserve_request_waits` (3) were hit.
-  `c_reserve_with_mark`, `c_reserve_cleared_idle`, `c_ack_with_request`,
-  `c_reserve_late_entry` and `c_vc2_straight_held_by_reserve` were not, and
-  `router.vc2_entry_saturated`, which stops before it writes its coverage,
-  may hit them.
+- In `router.vc2_entry_saturated` and `torus.vc2_entry_saturated` every spike
+  VC is one-credit, so a VC that sends again as soon as its credit returns
+  has it out in d of every d + 3 cycles, where d is the time from the flit to
+  its credit. A neighbour that only ejects the flit on a zero-delay link gives
+  d = 3, which is exactly the tests' 50% figure, so the router bench peers
+  return credits after 6 cycles and the torus links are two cycles long each
+  way. Both tests give every checked VC a spike stream that the routing rules
+  let reach it (for example VC1 of a y output takes only VC1 spikes going
+  straight, and VC0 after a dateline input only the tile's own core). On seed
+  1 the router bench had 5,802 loaded cycles and 384 handoffs under load,
+  with every checked VC at 66.3% to 66.7% against a ceiling of 66.7%. The
+  west output carries no VC2 flits in a ring of 2 and is left out. The torus
+  bench had 3,261 and 3,271 loaded cycles with 304 and 324 handoffs under load
+  in the 2 by 3 and 3 by 2 tori, and its lowest VCs were at 62.5% and 60.8%
+  (59.0% to 62.9% on seeds 2 and 3). The figure
+  of 50% is the test's own, and the requirements give none.
+- `router.vc2_entry_saturated` seed 1 hits `c_reserve_set` (392),
+  `c_reserve_request_waits` (93) and `c_reserve_late_entry` (70), read from
+  its own coverage file. `c_reserve_with_mark`, `c_reserve_cleared_idle`,
+  `c_ack_with_request` and `c_vc2_straight_held_by_reserve` are not hit by
+  it or by the other router tests read earlier.
 - A reservation holds straight VC2 flits back from its credit for as long as
   an entering flit waits and is not granted, for example while its input
   stage nominates spikes to other outputs. No test measures how long a

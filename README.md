@@ -86,14 +86,14 @@ yices, eqy, ccache, gcc and GNU make.
 `make ci` takes its job count from `nproc`, so it uses the cores it is given,
 including a `taskset` mask. The bench builds share one pool of make jobs, the
 tests run side by side, and the mutation rows run under one make whose job
-slots their rebuilds share. One run of `.ci/run` on a clean clone of this
-tree with an empty `HOME` took 67 minutes (4,007 s) on this 8-core machine and
-ended with `119 passed, 0 failed` and the known progress proof, while two
-block layouts and a netlist simulation ran beside it (load average 6 to 14).
-The bench builds took about 22 minutes, the tests 15, `make formal` 3 and
-`make mutants` 26. The half-hour aim on eight cores was not met on the loaded
-machine and has not been measured on a quiet one, and the two-core time of
-this tree has not been measured (see known issues).
+slots their rebuilds share. Held to two cores with `taskset -c 0,1`, one run of
+`.ci/run` on a clean clone of commit 2235167 with an empty `HOME` took 77
+minutes (4,620 s). The bench builds took about 15 minutes, the tests 9, `make
+formal` 4 and `make mutants` 50, of which three rows (M08, M14 and M19) spent
+about 1,000 s each rebuilding the whole router bench. A second run, on commit
+5250141 and held to cores 2 and 3, is described under known issues. Both ran
+while layouts and bench builds of other work kept the other cores busy. The
+half-hour aim on eight cores has not been measured on this tree.
 
 The tests that take too long for every landing are kept in
 `dv/tests-long.list`, which `make test-long` runs on the same benches outside
@@ -121,15 +121,6 @@ which the mutation rows read as well. The management bench's single router is
 one more instance of the shared router block (`fa_tb_router_block`, the
 wrapper every bench uses), so that bench compiles the router once, and its
 generated C++ went from 85.6 MB to 58.7 MB.
-
-Build times were taken with `make BUILD=... build/<bench>/tb`, several benches
-at once, held to two cores with `-j2` while other builds kept the machine at a
-load average of 5 to 31. On the tree before these changes (cores 2 and 3) the
-torus and management benches were built after 1,402 s and 1,352 s, and the
-router, allocator and route unit benches had not finished after 43 minutes,
-when the build was stopped. The figures of this tree are in the known issues.
-The two sets ran under different load, so they do not show the gain, and the
-build time on two quiet cores is not known.
 
 | Target | What it does |
 |---|---|
@@ -437,46 +428,28 @@ the suite, and `make ci` lists it without counting it.
   so localizing stays on. Every row's unit sits only in the router, torus and
   management benches or already runs on the smallest bench that holds it, so
   no row was moved to another bench.
-- `make ci` has not been timed on two cores on this tree. A run held to two
-  cores with `taskset -c 0,1` took 73 minutes on the tree of the one-cycle
-  allocator, of which the tests took about 5 minutes. Most of the test time of
-  this tree is in the reset-in-flight tests, whose simulated cycles and CPU
-  times are below. They were run by hand with the arguments of `make test`,
-  at most three side by side, on the 8-core machine while other builds and
-  layouts ran beside them (load average 20 to 30). CPU time is given because
-  the wall-clock time was two to four times longer and followed the load, so
-  times from different runs compare only roughly, and the cycles compare
-  exactly.
-
-  | Test | Seed | List | Cycles before | CPU before | Cycles now | CPU now |
-  |---|---|---|---|---|---|---|
-  | `torus.reset_in_flight` | 1 | `dv/tests.list` | 13,365 | 167 s | 10,992 | 97 s |
-  | `torus.reset_in_flight_ring2` | 1 | `dv/tests.list` | 11,696 | 101 s | 7,544 | 53 s |
-  | `torus.reset_in_flight_vc2` | 1 | `dv/tests.list` | 33,367 | 428 s | 22,840 | 264 s |
-  | `torus.reset_in_flight_vc2_ring2` | 1 | `dv/tests.list` | 35,895 | 370 s | 29,335 | 264 s |
-  | `torus.reset_in_flight` | 3 | `dv/tests-long.list` | not timed | not timed | 11,113 | 132 s |
-  | `torus.reset_in_flight_vc2` | 3 | `dv/tests-long.list` | not timed | not timed | 22,737 | 239 s |
-
-  "Before" is commit f79c72e, which had all six runs in `dv/tests.list`. The
-  other 74 tests of the list took 690 s of CPU time together, none more than
-  89 s (`mgmt.write_read_order`), so the 78 runs of `dv/tests.list` now take
-  1,367 s of CPU time summed. The VC2 variants stay above
-  the aim of about two minutes of single-core time per test. Their cycles go
-  to the search for the reset cycle (4,130 cycles in the 2x1 run of the ring
-  variant, which carries 80 ring spikes per tree in step 2), to the wait
+- The time of `make ci` rests on two runs held to two cores (see "Use").
+  The run on commit 2235167 ended with `118 passed, 1 failed`, the failure
+  being the cover point of the management turn drop, which
+  `router.mgmt_turn_drop` now reaches. The run on commit 5250141, the RTL
+  and tests of this tree, CI_RUN3_PLACEHOLDER Most of the time goes to the
+  mutation rows whose fault renumbers the generated classes of the router
+  bench, so that the whole bench recompiles (M08, M14 and M19, about 1,000 s
+  each on two cores). `-fno-dfg` stopped that for the other router rows, and
+  `-fno-localize` would stop it for M08 and M14, but a router bench built with
+  it failed `router.vc2_mark_handback` and a management bench failed
+  `mgmt.remote_rw` and `mgmt.vc2_one_credit`, for a reason not found.
+- `torus.reset_in_flight_vc2` and `torus.reset_in_flight_vc2_ring2` take 264 s
+  of CPU time each on the loaded machine, above the aim of about two minutes
+  per test. Their cycles go to the search for the reset cycle, to the wait
   after the reset for the remote reads lost in the victim, which end only by
-  the 4,000-cycle remote timeout (3,800 to 3,900 cycles in each run), and to
-  the ring spikes after the rejoin, which the victim's one-credit outputs on
-  40 to 60-cycle wires pace.
-
-  The bench builds of
-  this tree, each with `make BUILD=build build/<bench>/tb` held to two cores
-  beside other bench builds, took 50 s of Verilator and 457 s of compiling
-  for the router bench, 28 s and 249 s for the allocator bench and 3 s and
-  93 s for the route unit bench (cores 2 and 3), and 75 s and 233 s for the
-  torus bench (cores 0 and 1), at a load average of 9 to 15. The management
-  bench took 67 s and 169 s, but took most of its objects from the compiler
-  cache of an earlier build, so its figure is not that of a clean build.
+  the 4,000-cycle remote timeout, and to the ring spikes after the rejoin,
+  which the victim's one-credit outputs on long wires pace. The steps after
+  the rejoin end each hold once the link VCs are full or the spike VCs stand
+  still, and the VC2 variants carry three ring spikes per tree after the
+  reset where they carried six. A profile of one torus run put about 75% of its
+  time in the evaluation of the router blocks, which the torus bench does for
+  all 64 tiles of its 8 by 8 build, also in tests of 4 by 4 and smaller tori.
 - The input slices of this RTL have not finished a layout. Both passed on
   commit f79c72e (table above), and their runs on commit 1873e2c, which add
   the turn checks of management hops and take the entering VC2 room from

@@ -681,6 +681,7 @@ module tb_router;
   class router_env;
     `include "tb_router_tests.svh"
     `include "tb_router_vc2_entry.svh"
+    `include "tb_router_vc2_reserve.svh"
   endclass
 
   router_env env = new;

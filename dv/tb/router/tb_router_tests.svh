@@ -1218,6 +1218,7 @@ task automatic run_test(string name);
     "vc2_mark_handback": test_vc2_mark_handback();
     "vc2_entry_saturated": test_vc2_entry_saturated();
     "mgmt_turn_drop": test_mgmt_turn_drop();
+    "vc2_reserve_cases": test_vc2_reserve_cases();
     default: fail("tb", {"unknown test ", name});
   endcase
 endtask

@@ -323,9 +323,15 @@ are ``bench.test`` as listed in ``dv/tests.list``.
        ``route_unit.rules`` applies the same rules in its reference model.
        Both fail against the route unit without the check. The route unit
        checker asserts the drop, the count and that no VC2 branch turns, and
-       the formal loss proof accepts the turn drop as a counted free. No
-       test runs a circling or misdelivered flit, and ``torus.mgmt_bad_turn``
-       is not yet in the test list.
+       the formal loss proof accepts the turn drop as a counted free.
+       ``router.mgmt_turn_drop`` sends a flit for each turn case into every
+       torus input of one router and checks the count, the freed slot's
+       credit and that the input's next VC2 flit leaves.
+       ``torus.mgmt_bad_turn`` gives one tile of a 3 by 4 torus a wrong x,
+       routes remote reads and writes through it from every other tile, and
+       checks every drop, count and read timeout the specification predicts,
+       the drained VC2 pools, and every pair after the correction procedure.
+       No test runs a circling or misdelivered flit.
 
 Review of the two-stage allocation
 ----------------------------------
@@ -533,8 +539,11 @@ RTL, and P14 from the known issues of the fix of P11.
        ``torus.vc2_entry_saturated`` (rings of 2 and 3 with one VC2 credit, VC2
        flits entering at every tile while every spike VC of those outputs is
        saturated, long enough for many handoffs, every remote access
-       completing), and the reservation and handback bound assertions of
-       ``fa_output_port_chk``. Both saturation tests pass. Their spike VCs
+       completing), ``router.vc2_reserve_cases`` (an acknowledgement with a
+       request, the mark beside a reserved credit, a reservation ended by an
+       input disable, and a straight flit kept off a reserved credit, each
+       checked at the ports), and the reservation and handback bound
+       assertions of ``fa_output_port_chk``. Both saturation tests pass. Their spike VCs
        have one credit, so their links are made longer than an idle
        neighbour's return of 3 cycles, at which a busy VC has its credit out
        in exactly 50% of the cycles. The model leaves

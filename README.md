@@ -38,8 +38,9 @@ Its `ID` register reads `0x46410181`.
 - Four credit-based torus ports and an AXI4-Stream local port, all 64 bits.
 - VC0 and VC1 for spikes on either side of each ring's dateline, VC2 for
   management with a critical bubble per ring. An output whose only VC2 credit
-  is the bubble hands it upstream, so remote access works with any initial
-  credit count from 1 to 8.
+  is the bubble hands it upstream and keeps the freed credit for its waiting
+  entering flits, so remote access works with any initial credit count from
+  1 to 8.
 - Route table of 4,096 five-bit output masks per input, in one
   `fakeram7_2048x39` macro each, writable per entry at any time.
 - Turn, U-turn, dateline and disabled-port checks with per-branch counting,
@@ -173,9 +174,9 @@ by the make target named beside it.
 | Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | 46 cycles against a bound of 50 (longest path 14 links) | `make test` (`torus.release_latency`) |
 | Clock, ASAP7 slow corner, flat synthesis | 400 MHz (2.5 ns), no negative slack | worst setup slack +258.6 ps, no negative slack, 79,654 cells, 29,117 um2 | `make synth` |
 | Clock, ASAP7 slow corner, synthesis with the slice hierarchy kept | at least +250 ps worst setup slack | not met. +172.8 ps (see known issues) | `make synth-slices` |
-| Line coverage of the RTL | at least 90% | 99.6% (275 of 276 points) | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 96.9% (281 of 290 points) | `make coverage` |
-| Cover points of the test plan | every point hit | 126 of 126 hit | `make coverage` |
+| Line coverage of the RTL | at least 90% | 98.9% (275 of 278 points) | `make coverage` (see below) |
+| Branch coverage of the RTL | at least 90% | 97.2% (282 of 290 points) | `make coverage` (see below) |
+| Cover points of the test plan | every point hit | 134 of 134 hit | `make coverage` (see below) |
 | Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved, reachability covers reached. Progress not closed (see known issues) | `make formal` |
 | Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
@@ -204,6 +205,14 @@ the management unit are the same RTL on both commits.
 
 Each input slice took about 2 hours and 15 minutes on two threads of the
 8-core machine while other builds kept it at a load average of 10 to 30.
+
+The coverage figures come from the coverage data of the `make coverage` run
+inside the two-core `.ci/run` of commit 5250141, which has the RTL of this
+tree, merged by `dv/coverage/report.sh` with the data of
+`router.vc2_reserve_cases`, which was added after that commit and run alone
+with the arguments of `make test`. Without it that run hit 130 of 134 cover
+points, the four missed ones being those of the reserved credit that the new
+test reaches.
 
 The synthesis figures have ideal clocks and no wire load. The line and branch
 figures count Verilator's points (a line point is a block of statements, a
@@ -302,11 +311,11 @@ the suite, and `make ci` lists it without counting it.
   in the 2 by 3 and 3 by 2 tori, and its lowest VCs were at 62.5% and 60.8%
   (59.0% to 62.9% on seeds 2 and 3). The figure
   of 50% is the test's own, and the requirements give none.
-- `router.vc2_entry_saturated` seed 1 hits `c_reserve_set` (392),
-  `c_reserve_request_waits` (93) and `c_reserve_late_entry` (70), read from
-  its own coverage file. `c_reserve_with_mark`, `c_reserve_cleared_idle`,
-  `c_ack_with_request` and `c_vc2_straight_held_by_reserve` are not hit by
-  it or by the other router tests read earlier.
+- `router.vc2_reserve_cases` reaches `c_reserve_with_mark`,
+  `c_reserve_cleared_idle`, `c_ack_with_request` and
+  `c_vc2_straight_held_by_reserve` once each, by timing its peers to the
+  cycle. A change of the pipeline timing can leave a point unhit while the
+  test still passes, which only `make coverage` would show.
 - A reservation holds straight VC2 flits back from its credit for as long as
   an entering flit waits and is not granted, for example while its input
   stage nominates spikes to other outputs. No test measures how long a

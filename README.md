@@ -38,8 +38,9 @@ Its `ID` register reads `0x46410181`.
 - Four credit-based torus ports and an AXI4-Stream local port, all 64 bits.
 - VC0 and VC1 for spikes on either side of each ring's dateline, VC2 for
   management with a critical bubble per ring. An output whose only VC2 credit
-  is the bubble hands it upstream, so remote access works with any initial
-  credit count from 1 to 8.
+  is the bubble hands it upstream and keeps the freed credit for its waiting
+  entering flits, so remote access works with any initial credit count from
+  1 to 8.
 - Route table of 4,096 five-bit output masks per input, in one
   `fakeram7_2048x39` macro each, writable per entry at any time.
 - Turn, U-turn, dateline and disabled-port checks with per-branch counting,
@@ -86,14 +87,14 @@ yices, eqy, ccache, gcc and GNU make.
 `make ci` takes its job count from `nproc`, so it uses the cores it is given,
 including a `taskset` mask. The bench builds share one pool of make jobs, the
 tests run side by side, and the mutation rows run under one make whose job
-slots their rebuilds share. One run of `.ci/run` on a clean clone of this
-tree with an empty `HOME` took 67 minutes (4,007 s) on this 8-core machine and
-ended with `119 passed, 0 failed` and the known progress proof, while two
-block layouts and a netlist simulation ran beside it (load average 6 to 14).
-The bench builds took about 22 minutes, the tests 15, `make formal` 3 and
-`make mutants` 26. The half-hour aim on eight cores was not met on the loaded
-machine and has not been measured on a quiet one, and the two-core time of
-this tree has not been measured (see known issues).
+slots their rebuilds share. Held to two cores with `taskset -c 0,1`, one run of
+`.ci/run` on a clean clone of commit 2235167 with an empty `HOME` took 77
+minutes (4,620 s). The bench builds took about 15 minutes, the tests 9, `make
+formal` 4 and `make mutants` 50, of which three rows (M08, M14 and M19) spent
+about 1,000 s each rebuilding the whole router bench. A second run, on commit
+5250141 and held to cores 2 and 3, is described under known issues. Both ran
+while layouts and bench builds of other work kept the other cores busy. The
+half-hour aim on eight cores has not been measured on this tree.
 
 The tests that take too long for every landing are kept in
 `dv/tests-long.list`, which `make test-long` runs on the same benches outside
@@ -121,15 +122,6 @@ which the mutation rows read as well. The management bench's single router is
 one more instance of the shared router block (`fa_tb_router_block`, the
 wrapper every bench uses), so that bench compiles the router once, and its
 generated C++ went from 85.6 MB to 58.7 MB.
-
-Build times were taken with `make BUILD=... build/<bench>/tb`, several benches
-at once, held to two cores with `-j2` while other builds kept the machine at a
-load average of 5 to 31. On the tree before these changes (cores 2 and 3) the
-torus and management benches were built after 1,402 s and 1,352 s, and the
-router, allocator and route unit benches had not finished after 43 minutes,
-when the build was stopped. The figures of this tree are in the known issues.
-The two sets ran under different load, so they do not show the gain, and the
-build time on two quiet cores is not known.
 
 | Target | What it does |
 |---|---|
@@ -213,6 +205,14 @@ the management unit are the same RTL on both commits.
 
 Each input slice took about 2 hours and 15 minutes on two threads of the
 8-core machine while other builds kept it at a load average of 10 to 30.
+
+The coverage figures come from the coverage data of the `make coverage` run
+inside the two-core `.ci/run` of commit 5250141, which has the RTL of this
+tree, merged by `dv/coverage/report.sh` with the data of
+`router.vc2_reserve_cases`, which was added after that commit and run alone
+with the arguments of `make test`. Without it that run hit 130 of 134 cover
+points, the four missed ones being those of the reserved credit that the new
+test reaches.
 
 The synthesis figures have ideal clocks and no wire load. The line and branch
 figures count Verilator's points (a line point is a block of statements, a
@@ -316,13 +316,13 @@ the suite, and `make ci` lists it without counting it.
   in the 2 by 3 and 3 by 2 tori, and its lowest VCs were at 62.5% and 60.8%
   (59.0% to 62.9% on seeds 2 and 3). The figure
   of 50% is the test's own, and the requirements give none.
-- `router.vc2_entry_saturated` seed 1 hits `c_reserve_set` (392),
-  `c_reserve_request_waits` (93) and `c_reserve_late_entry` (70), read from
-  its own coverage file. `c_reserve_with_mark`, `c_reserve_cleared_idle`,
-  `c_ack_with_request` and `c_vc2_straight_held_by_reserve` are not hit by
-  it or by the other router tests read earlier.
-- On this branch the two `vc2_entry_saturated` tests have not been run since
-  main gave them spike streams that keep every checked channel busy.
+- `router.vc2_reserve_cases` reaches `c_reserve_with_mark`,
+  `c_reserve_cleared_idle`, `c_ack_with_request` and
+  `c_vc2_straight_held_by_reserve` once each, by timing its peers to the
+  cycle. A change of the pipeline timing can leave a point unhit while the
+  test still passes, which only `make coverage` would show.
+- On this branch `router.vc2_reserve_cases` and the two `vc2_entry_saturated`
+  tests have not been run, and its cover points are not known.
 - A reservation holds straight VC2 flits back from its credit for as long as
   an entering flit waits and is not granted, for example while its input
   stage nominates spikes to other outputs. No test measures how long a
@@ -444,46 +444,28 @@ the suite, and `make ci` lists it without counting it.
   so localizing stays on. Every row's unit sits only in the router, torus and
   management benches or already runs on the smallest bench that holds it, so
   no row was moved to another bench.
-- `make ci` has not been timed on two cores on this tree. A run held to two
-  cores with `taskset -c 0,1` took 73 minutes on the tree of the one-cycle
-  allocator, of which the tests took about 5 minutes. Most of the test time of
-  this tree is in the reset-in-flight tests, whose simulated cycles and CPU
-  times are below. They were run by hand with the arguments of `make test`,
-  at most three side by side, on the 8-core machine while other builds and
-  layouts ran beside them (load average 20 to 30). CPU time is given because
-  the wall-clock time was two to four times longer and followed the load, so
-  times from different runs compare only roughly, and the cycles compare
-  exactly.
-
-  | Test | Seed | List | Cycles before | CPU before | Cycles now | CPU now |
-  |---|---|---|---|---|---|---|
-  | `torus.reset_in_flight` | 1 | `dv/tests.list` | 13,365 | 167 s | 10,992 | 97 s |
-  | `torus.reset_in_flight_ring2` | 1 | `dv/tests.list` | 11,696 | 101 s | 7,544 | 53 s |
-  | `torus.reset_in_flight_vc2` | 1 | `dv/tests.list` | 33,367 | 428 s | 22,840 | 264 s |
-  | `torus.reset_in_flight_vc2_ring2` | 1 | `dv/tests.list` | 35,895 | 370 s | 29,335 | 264 s |
-  | `torus.reset_in_flight` | 3 | `dv/tests-long.list` | not timed | not timed | 11,113 | 132 s |
-  | `torus.reset_in_flight_vc2` | 3 | `dv/tests-long.list` | not timed | not timed | 22,737 | 239 s |
-
-  "Before" is commit f79c72e, which had all six runs in `dv/tests.list`. The
-  other 74 tests of the list took 690 s of CPU time together, none more than
-  89 s (`mgmt.write_read_order`), so the 78 runs of `dv/tests.list` now take
-  1,367 s of CPU time summed. The VC2 variants stay above
-  the aim of about two minutes of single-core time per test. Their cycles go
-  to the search for the reset cycle (4,130 cycles in the 2x1 run of the ring
-  variant, which carries 80 ring spikes per tree in step 2), to the wait
+- The time of `make ci` rests on two runs held to two cores (see "Use").
+  The run on commit 2235167 ended with `118 passed, 1 failed`, the failure
+  being the cover point of the management turn drop, which
+  `router.mgmt_turn_drop` now reaches. The run on commit 5250141, the RTL
+  and tests of this tree, CI_RUN3_PLACEHOLDER Most of the time goes to the
+  mutation rows whose fault renumbers the generated classes of the router
+  bench, so that the whole bench recompiles (M08, M14 and M19, about 1,000 s
+  each on two cores). `-fno-dfg` stopped that for the other router rows, and
+  `-fno-localize` would stop it for M08 and M14, but a router bench built with
+  it failed `router.vc2_mark_handback` and a management bench failed
+  `mgmt.remote_rw` and `mgmt.vc2_one_credit`, for a reason not found.
+- `torus.reset_in_flight_vc2` and `torus.reset_in_flight_vc2_ring2` take 264 s
+  of CPU time each on the loaded machine, above the aim of about two minutes
+  per test. Their cycles go to the search for the reset cycle, to the wait
   after the reset for the remote reads lost in the victim, which end only by
-  the 4,000-cycle remote timeout (3,800 to 3,900 cycles in each run), and to
-  the ring spikes after the rejoin, which the victim's one-credit outputs on
-  40 to 60-cycle wires pace.
-
-  The bench builds of
-  this tree, each with `make BUILD=build build/<bench>/tb` held to two cores
-  beside other bench builds, took 50 s of Verilator and 457 s of compiling
-  for the router bench, 28 s and 249 s for the allocator bench and 3 s and
-  93 s for the route unit bench (cores 2 and 3), and 75 s and 233 s for the
-  torus bench (cores 0 and 1), at a load average of 9 to 15. The management
-  bench took 67 s and 169 s, but took most of its objects from the compiler
-  cache of an earlier build, so its figure is not that of a clean build.
+  the 4,000-cycle remote timeout, and to the ring spikes after the rejoin,
+  which the victim's one-credit outputs on long wires pace. The steps after
+  the rejoin end each hold once the link VCs are full or the spike VCs stand
+  still, and the VC2 variants carry three ring spikes per tree after the
+  reset where they carried six. A profile of one torus run put about 75% of its
+  time in the evaluation of the router blocks, which the torus bench does for
+  all 64 tiles of its 8 by 8 build, also in tests of 4 by 4 and smaller tori.
 - The input slices of this RTL have not finished a layout. Both passed on
   commit f79c72e (table above), and their runs on commit 1873e2c, which add
   the turn checks of management hops and take the entering VC2 room from

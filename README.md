@@ -108,7 +108,10 @@ also runs with seed 1 in `dv/tests.list`.
 
 The long list last passed in full on 21 December 2026 with `make test-long`
 on commit 6170d65. The CPU times above are from that run, on the loaded
-machine described in the known issues.
+machine described in the known issues. On commit 54887d6, which has the RTL
+of this tree, `torus.reset_in_flight` seed 3 passed and
+`torus.reset_in_flight_vc2` seed 3 failed its full-credit check, which is
+listed as known (see known issues).
 
 The flat benches (`router`, `mc_alloc`, `route_unit`), on which the mutation
 rows run, are verilated with `-fno-dfg`. With Verilator's DFG pass on, a
@@ -370,6 +373,17 @@ the suite, and `make ci` lists it without counting it.
 - Remote writes are posted. Software must keep the outstanding-request rule of
   "Remote access" in the specification. Breaking it can stop VC2, and no test
   runs that case.
+- `torus.reset_in_flight_vc2` seed 3 (`make test-long`) fails on commit
+  54887d6, which has the RTL of this tree, and is listed as known. Every
+  spike was delivered (2,874 injected, 0 still expected) and every step
+  released, but `link(1,0).west` had only 1 of its 2 VC1 credits out at once
+  in steps 3 to 9, while the other 111 link VCs had all their credits out at
+  some point. It passed on commit 6170d65, before the reserved VC2 credit, and
+  the VC2 variants carry three ring spikes per tree after the reset where they
+  carried six. Whether the lighter load or the changed VC2 timing leaves that
+  VC short, or a credit is lost, has not been found out. The same link fell
+  short in the seed-1 run of an earlier tree, where a print of its credit
+  counter showed no credit lost or gained.
 - The reset-in-flight tests check that VC0 and VC1 of every link have all
   their credits out at once at least once in the steps after the rejoin,
   because a single step does not fill every VC. A credit lost after its VC has

@@ -184,7 +184,7 @@ by the make target named beside it.
 | Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 27 killed, 2 proved equivalent with eqy (M11, M28), 1 waived with its reason (M09) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
-| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met on commit f79c72e by all six blocks. Of the blocks that changed since, the output slice passed on this RTL and the input slices have not finished (table below) | `make pnr` |
+| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met on commit f79c72e by all six blocks. On this RTL the output slice and the local input slice pass, and the east input slice misses WC setup by 14.7 ps (table below) | `make pnr` |
 
 Block layouts, each from `make pnr BLOCK=<block>` and read by `make pnr-check`
 (slack in ps against the block's budgets in the SDC, cells without fillers and
@@ -197,17 +197,17 @@ the management unit are the same RTL on both commits.
 | Block | Commit | Cells | Macros | Area (um2) | WC setup | BC setup | WC hold | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `fa_input_slice` (east, with its three macros) | f79c72e | 16,418 | 3 | 11,776 | +13.5 | +93.7 | +44.1 | +18.7 | 0 | 0 |
-| `fa_input_slice` (east) | 1873e2c | not finished | - | - | - | - | - | - | - | - |
+| `fa_input_slice` (east) | 1873e2c | 16,505 | 3 | 11,776 | -14.7 | +88.8 | +60.5 | +20.0 | 0 | 0 |
 | `fa_input_slice_local` (with its three macros) | f79c72e | 15,706 | 3 | 11,776 | +15.8 | +99.6 | +43.7 | +18.0 | 0 | 0 |
-| `fa_input_slice_local` | 1873e2c | not finished | - | - | - | - | - | - | - | - |
+| `fa_input_slice_local` | 1873e2c | 16,001 | 3 | 11,776 | +1.5 | +84.5 | +53.3 | +19.7 | 0 | 0 |
 | `fa_output_slice` (east) | f79c72e | 2,048 | 0 | 1,360 | +56.3 | +134.1 | +36.5 | +25.6 | 0 | 0 |
 | `fa_output_slice` (east) | 1873e2c | 2,092 | 0 | 1,391 | +35.7 | +195.3 | +30.2 | +31.5 | 0 | 0 |
 | `fa_local_slice` | f79c72e | 3,819 | 0 | 1,987 | +24.1 | +192.4 | +33.2 | +24.1 | 0 | 0 |
 | `fa_flush_unit` | f79c72e | 690 | 0 | 217 | +51.4 | +168.3 | +34.9 | +19.7 | 0 | 0 |
 | `fa_mgmt` | f79c72e | 13,353 | 0 | 4,338 | +4.1 | +82.0 | +38.6 | +21.1 | 0 | 0 |
 
-Each input slice took about 2 hours and 15 minutes on two threads of the
-8-core machine while other builds kept it at a load average of 10 to 30.
+Each input slice took about 2 to 2.5 hours on two threads of the 8-core
+machine while other builds kept it at a load average of 10 to 30.
 
 The coverage figures come from the coverage data of the `make coverage` run
 inside the two-core `.ci/run` of commit 5250141, which has the RTL of this
@@ -473,16 +473,19 @@ the suite, and `make ci` lists it without counting it.
   reset where they carried six. A profile of one torus run put about 75% of its
   time in the evaluation of the router blocks, which the torus bench does for
   all 64 tiles of its 8 by 8 build, also in tests of 4 by 4 and smaller tori.
-- The input slices of this RTL have not finished a layout. Both passed on
-  commit f79c72e (table above), and their runs on commit 1873e2c, which add
-  the turn checks of management hops and take the entering VC2 room from
-  `out_cred_nonmark` in place of the entering room hint, were still running
-  when this version was handed over. The SDC budgets of `out_cred_nonmark`
-  are those that `make pnr-budgets` measured for `out_nonmark_hint` on the
-  `make synth-slices` netlist of the tree with the hint, and have not been
-  measured again.
-- The management unit passes WC setup by 4.1 ps only, and the input slices by
-  13.5 and 15.8 ps on commit f79c72e.
+- The east input slice misses its WC setup budget by 14.7 ps on commit
+  1873e2c, which has the RTL of this tree (`make pnr BLOCK=fa_input_slice`,
+  read by `make pnr-check`). Its worst path runs from the header sideband
+  register of the input port (`head_q`) to the `flush_src_pend_spike` output,
+  the pending-spike flags toward the flush unit. On commit f79c72e, before the
+  turn checks of management hops and the reserved VC2 credit, the same block
+  passed with +13.5 ps, so two attempts on the two trees give +13.5 and
+  -14.7 ps. The local input slice passes on commit 1873e2c with +1.5 ps. The
+  SDC budgets of `out_cred_nonmark` are those that `make pnr-budgets` measured
+  for `out_nonmark_hint` on the `make synth-slices` netlist of the tree with
+  the hint, and have not been measured again.
+- The management unit passes WC setup by 4.1 ps only, and the local input
+  slice by 1.5 ps on commit 1873e2c.
 - The router's top-level assembly is not laid out, because the router, about
   80,000 cells with 15 macros, is past what a layout on these machines can
   take, and an assembly of the laid-out blocks with the flow's hierarchical

@@ -92,7 +92,7 @@ slots their rebuilds share. Held to two cores with `taskset -c 0,1`, one run of
 minutes (4,620 s). The bench builds took about 15 minutes, the tests 9, `make
 formal` 4 and `make mutants` 50, of which three rows (M08, M14 and M19) spent
 about 1,000 s each rebuilding the whole router bench. A second run, on commit
-5250141 and held to cores 2 and 3, is described under known issues. Both ran
+5250141 beside another one, is described under known issues. Both ran
 while layouts and bench builds of other work kept the other cores busy. The
 half-hour aim on eight cores has not been measured on this tree.
 
@@ -454,8 +454,15 @@ the suite, and `make ci` lists it without counting it.
 - The time of `make ci` rests on two runs held to two cores (see "Use").
   The run on commit 2235167 ended with `118 passed, 1 failed`, the failure
   being the cover point of the management turn drop, which
-  `router.mgmt_turn_drop` now reaches. The run on commit 5250141, the RTL
-  and tests of this tree, CI_RUN3_PLACEHOLDER Most of the time goes to the
+  `router.mgmt_turn_drop` now reaches. The run on commit 5250141, which
+  has the RTL of this tree and all its tests but `router.vc2_reserve_cases`,
+  was held to cores 2 and 3 while a second `.ci/run` used cores 0 and 1 and
+  two layouts the others. It had not finished after 100 minutes, with 25 of
+  its 29 mutation rows done, its builds having taken about 20 minutes, its
+  tests 10 and formal 4. It showed no failure but the cover points of the
+  reserved credit that `router.vc2_reserve_cases` now reaches and M32, whose
+  realigned line the table now follows. So the 100-minute aim is shown on
+  commit 2235167 only, and not on a quiet machine. Most of the time goes to the
   mutation rows whose fault renumbers the generated classes of the router
   bench, so that the whole bench recompiles (M08, M14 and M19, about 1,000 s
   each on two cores). `-fno-dfg` stopped that for the other router rows, and

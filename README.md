@@ -460,8 +460,11 @@ the suite, and `make ci` lists it without counting it.
   two layouts the others. It had not finished after 100 minutes, with 25 of
   its 29 mutation rows done, its builds having taken about 20 minutes, its
   tests 10 and formal 4. Its checks up to then failed only on the cover points of
-  the reserved credit, which `router.vc2_reserve_cases` now reaches, and every
-  row that had run was killed or proved equivalent. So the 100-minute aim is shown on
+  the reserved credit, which `router.vc2_reserve_cases` now reaches, and on M32, whose line the reserved credit realigned
+  so that the runner no longer found its text. Every other row that had run
+  was killed or proved equivalent. The table now follows the new spacing, and
+  `dv/mutants/run.sh M32` on commit 45d0c37 killed it with
+  `mc_alloc.eligibility.1`. So the 100-minute aim is shown on
   commit 2235167 only, and not on a quiet machine. Most of the time goes to the
   mutation rows whose fault renumbers the generated classes of the router
   bench, so that the whole bench recompiles (M08, M14 and M19, about 1,000 s

@@ -92,7 +92,7 @@ slots their rebuilds share. Held to two cores with `taskset -c 0,1`, one run of
 minutes (4,620 s). The bench builds took about 15 minutes, the tests 9, `make
 formal` 4 and `make mutants` 50, of which three rows (M08, M14 and M19) spent
 about 1,000 s each rebuilding the whole router bench. A second run, on commit
-5250141 and held to cores 2 and 3, is described under known issues. Both ran
+5250141 beside another one, is described under known issues. Both ran
 while layouts and bench builds of other work kept the other cores busy. The
 half-hour aim on eight cores has not been measured on this tree.
 
@@ -108,7 +108,10 @@ also runs with seed 1 in `dv/tests.list`.
 
 The long list last passed in full on 21 December 2026 with `make test-long`
 on commit 6170d65. The CPU times above are from that run, on the loaded
-machine described in the known issues.
+machine described in the known issues. On commit 54887d6, which has the RTL
+of this tree, `torus.reset_in_flight` seed 3 passed and
+`torus.reset_in_flight_vc2` seed 3 failed its full-credit check, which is
+listed as known (see known issues).
 
 The flat benches (`router`, `mc_alloc`, `route_unit`), on which the mutation
 rows run, are verilated with `-fno-dfg`. With Verilator's DFG pass on, a
@@ -181,7 +184,7 @@ by the make target named beside it.
 | Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | not measured on this tree as a whole. The five rows drawn after the merge of the reserved credit were run with `dv/mutants/run.sh`, the script of `make mutants`: M39 to M42 killed by `mc_alloc.eligibility.1`, M43 waived with its reason. The other 25 live rows have not been run on this tree, and M09 left the table with its text (see known issues) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
-| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met on commit f79c72e by all six blocks. Of the blocks that changed since, the output slice passed on this RTL and the input slices have not finished (table below) | `make pnr` |
+| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met on commit f79c72e by all six blocks. On this RTL the output slice and the local input slice pass, and the east input slice misses WC setup by 14.7 ps (table below) | `make pnr` |
 
 Block layouts, each from `make pnr BLOCK=<block>` and read by `make pnr-check`
 (slack in ps against the block's budgets in the SDC, cells without fillers and
@@ -194,17 +197,17 @@ the management unit are the same RTL on both commits.
 | Block | Commit | Cells | Macros | Area (um2) | WC setup | BC setup | WC hold | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `fa_input_slice` (east, with its three macros) | f79c72e | 16,418 | 3 | 11,776 | +13.5 | +93.7 | +44.1 | +18.7 | 0 | 0 |
-| `fa_input_slice` (east) | 1873e2c | not finished | - | - | - | - | - | - | - | - |
+| `fa_input_slice` (east) | 1873e2c | 16,505 | 3 | 11,776 | -14.7 | +88.8 | +60.5 | +20.0 | 0 | 0 |
 | `fa_input_slice_local` (with its three macros) | f79c72e | 15,706 | 3 | 11,776 | +15.8 | +99.6 | +43.7 | +18.0 | 0 | 0 |
-| `fa_input_slice_local` | 1873e2c | not finished | - | - | - | - | - | - | - | - |
+| `fa_input_slice_local` | 1873e2c | 16,001 | 3 | 11,776 | +1.5 | +84.5 | +53.3 | +19.7 | 0 | 0 |
 | `fa_output_slice` (east) | f79c72e | 2,048 | 0 | 1,360 | +56.3 | +134.1 | +36.5 | +25.6 | 0 | 0 |
 | `fa_output_slice` (east) | 1873e2c | 2,092 | 0 | 1,391 | +35.7 | +195.3 | +30.2 | +31.5 | 0 | 0 |
 | `fa_local_slice` | f79c72e | 3,819 | 0 | 1,987 | +24.1 | +192.4 | +33.2 | +24.1 | 0 | 0 |
 | `fa_flush_unit` | f79c72e | 690 | 0 | 217 | +51.4 | +168.3 | +34.9 | +19.7 | 0 | 0 |
 | `fa_mgmt` | f79c72e | 13,353 | 0 | 4,338 | +4.1 | +82.0 | +38.6 | +21.1 | 0 | 0 |
 
-Each input slice took about 2 hours and 15 minutes on two threads of the
-8-core machine while other builds kept it at a load average of 10 to 30.
+Each input slice took about 2 to 2.5 hours on two threads of the 8-core
+machine while other builds kept it at a load average of 10 to 30.
 
 The coverage figures come from the coverage data of the `make coverage` run
 inside the two-core `.ci/run` of commit 5250141, which has the RTL of this
@@ -377,6 +380,17 @@ the suite, and `make ci` lists it without counting it.
 - Remote writes are posted. Software must keep the outstanding-request rule of
   "Remote access" in the specification. Breaking it can stop VC2, and no test
   runs that case.
+- `torus.reset_in_flight_vc2` seed 3 (`make test-long`) fails on commit
+  54887d6, which has the RTL of this tree, and is listed as known. Every
+  spike was delivered (2,874 injected, 0 still expected) and every step
+  released, but `link(1,0).west` had only 1 of its 2 VC1 credits out at once
+  in steps 3 to 9, while the other 111 link VCs had all their credits out at
+  some point. It passed on commit 6170d65, before the reserved VC2 credit, and
+  the VC2 variants carry three ring spikes per tree after the reset where they
+  carried six. Whether the lighter load or the changed VC2 timing leaves that
+  VC short, or a credit is lost, has not been found out. The same link fell
+  short in the seed-1 run of an earlier tree, where a print of its credit
+  counter showed no credit lost or gained.
 - The reset-in-flight tests check that VC0 and VC1 of every link have all
   their credits out at once at least once in the steps after the rejoin,
   because a single step does not fill every VC. A credit lost after its VC has
@@ -447,8 +461,18 @@ the suite, and `make ci` lists it without counting it.
 - The time of `make ci` rests on two runs held to two cores (see "Use").
   The run on commit 2235167 ended with `118 passed, 1 failed`, the failure
   being the cover point of the management turn drop, which
-  `router.mgmt_turn_drop` now reaches. The run on commit 5250141, the RTL
-  and tests of this tree, CI_RUN3_PLACEHOLDER Most of the time goes to the
+  `router.mgmt_turn_drop` now reaches. The run on commit 5250141, which
+  has the RTL of this tree and all its tests but `router.vc2_reserve_cases`,
+  was held to cores 2 and 3 while a second `.ci/run` used cores 0 and 1 and
+  two layouts the others. It had not finished after 100 minutes, with 25 of
+  its 29 mutation rows done, its builds having taken about 20 minutes, its
+  tests 10 and formal 4. Its checks up to then failed only on the cover points of
+  the reserved credit, which `router.vc2_reserve_cases` now reaches, and on M32, whose line the reserved credit realigned
+  so that the runner no longer found its text. Every other row that had run
+  was killed or proved equivalent. The table now follows the new spacing, and
+  `dv/mutants/run.sh M32` on commit 45d0c37 killed it with
+  `mc_alloc.eligibility.1`. So the 100-minute aim is shown on
+  commit 2235167 only, and not on a quiet machine. Most of the time goes to the
   mutation rows whose fault renumbers the generated classes of the router
   bench, so that the whole bench recompiles (M08, M14 and M19, about 1,000 s
   each on two cores). `-fno-dfg` stopped that for the other router rows, and
@@ -466,16 +490,19 @@ the suite, and `make ci` lists it without counting it.
   reset where they carried six. A profile of one torus run put about 75% of its
   time in the evaluation of the router blocks, which the torus bench does for
   all 64 tiles of its 8 by 8 build, also in tests of 4 by 4 and smaller tori.
-- The input slices of this RTL have not finished a layout. Both passed on
-  commit f79c72e (table above), and their runs on commit 1873e2c, which add
-  the turn checks of management hops and take the entering VC2 room from
-  `out_cred_nonmark` in place of the entering room hint, were still running
-  when this version was handed over. The SDC budgets of `out_cred_nonmark`
-  are those that `make pnr-budgets` measured for `out_nonmark_hint` on the
-  `make synth-slices` netlist of the tree with the hint, and have not been
-  measured again.
-- The management unit passes WC setup by 4.1 ps only, and the input slices by
-  13.5 and 15.8 ps on commit f79c72e.
+- The east input slice misses its WC setup budget by 14.7 ps on commit
+  1873e2c, which has the RTL of this tree (`make pnr BLOCK=fa_input_slice`,
+  read by `make pnr-check`). Its worst path runs from the header sideband
+  register of the input port (`head_q`) to the `flush_src_pend_spike` output,
+  the pending-spike flags toward the flush unit. On commit f79c72e, before the
+  turn checks of management hops and the reserved VC2 credit, the same block
+  passed with +13.5 ps, so two attempts on the two trees give +13.5 and
+  -14.7 ps. The local input slice passes on commit 1873e2c with +1.5 ps. The
+  SDC budgets of `out_cred_nonmark` are those that `make pnr-budgets` measured
+  for `out_nonmark_hint` on the `make synth-slices` netlist of the tree with
+  the hint, and have not been measured again.
+- The management unit passes WC setup by 4.1 ps only, and the local input
+  slice by 1.5 ps on commit 1873e2c.
 - The router's top-level assembly is not laid out, because the router, about
   80,000 cells with 15 macros, is past what a layout on these machines can
   take, and an assembly of the laid-out blocks with the flow's hierarchical

@@ -23,6 +23,11 @@ set hold_uncertainty 10
 # The east input slice and the east output slice take the worst time over the
 # four torus instances they stand for. A port marked "pin" reaches a router pin
 # and keeps the router's own constraints there.
+#
+# One time was moved by hand afterwards: flush_src_pend_spike of both input
+# slices was raised from 440 (east) and 450 (local) to 460, the flush unit's own
+# input time for that port. The flush unit already takes 460 as the arrival of
+# those flags, so its share is unchanged and the sum stays within the period.
 set budget(fa_flush_unit,in) {
    cfg 940  csr_wr_parity 1370  csr_wr_valid 220  ej_room 340
    flush_src_empty 900  flush_src_pend_spike 460  flush_src_tok_parity 450
@@ -40,7 +45,7 @@ set budget(fa_input_slice,in) {
    table_port_req_write 1660
 }
 set budget(fa_input_slice,out) {
-   err_port 530  err_route 1320  flush_src_empty 800  flush_src_pend_spike 440
+   err_port 530  err_route 1320  flush_src_empty 800  flush_src_pend_spike 460
    flush_src_tok_parity 400  flush_src_tok_valid 430  flush_src_tok_vc1 400
    link_bubble pin  link_credit pin  nom_branch 210  nom_flit 670  nom_pool 230
    nom_resp 210  nom_slot 270  nom_held 650  nom_valid 600  nom_vc 270
@@ -54,7 +59,7 @@ set budget(fa_input_slice_local,in) {
    table_port_req_word 1290  table_port_req_write 1660
 }
 set budget(fa_input_slice_local,out) {
-   err_port 620  err_route 1880  flush_src_empty 850  flush_src_pend_spike 450
+   err_port 620  err_route 1880  flush_src_empty 850  flush_src_pend_spike 460
    flush_src_tok_parity 450  flush_src_tok_valid 490  link_credit 980
    nom_branch 210  nom_flit 670  nom_pool 240  nom_resp 210  nom_slot 290
    nom_held 230  nom_valid 230  nom_vc 280  nom_vc2_wait 1550

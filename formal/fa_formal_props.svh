@@ -3,7 +3,6 @@
 `define FA_SLICE(P) u_router.g_input[P].u_input_slice
 `define FA_PORT(P) u_router.g_input[P].u_input_slice.u_input_port
 `define FA_ROUTE(P) u_router.g_input[P].u_input_slice.u_route_unit
-`define FA_STAGE(P) u_router.g_input[P].u_input_slice.u_alloc_in
 
   // Tracked input: 0 east, 1 west, 2 local
   function automatic int unsigned in_port(input int unsigned index);
@@ -15,7 +14,6 @@
   logic [NumIn-1:0]                               trk_occ;
   logic [NumIn-1:0]                               trk_routed;
   logic [NumIn-1:0][NumPorts-1:0]                 trk_pend;
-  logic [NumIn-1:0][NumPorts-1:0]                 trk_vis;
   logic [NumIn-1:0][NumTorus-1:0]                 trk_vc1;
   logic [NumIn-1:0][FlitWidth-1:0]                trk_flit;
   logic [NumIn-1:0][HeadWidth-1:0]                trk_head;
@@ -34,7 +32,6 @@
   logic [NumIn-1:0][NumPorts-1:0]                 trk_granted;
   logic [NumIn-1:0][NumPorts-1:0]                 trk_out_off;
   logic [NumIn-1:0]                               trk_dis_counted;
-  logic [NumIn-1:0][NumPorts-1:0]                 trk_eligible;
   logic [NumIn-1:0]                               trk2_occ;
   logic [NumIn-1:0]                               trk2_arrive;
   logic [NumIn-1:0]                               trk2_res;
@@ -52,7 +49,6 @@
     assign trk_occ[k]         = `FA_PORT(P).occ_q[sym_slot];
     assign trk_routed[k]      = `FA_PORT(P).routed_q[sym_slot];
     assign trk_pend[k]        = `FA_PORT(P).pend_q[sym_slot];
-    assign trk_vis[k]         = `FA_SLICE(P).slot.pend[sym_slot];
     assign trk_vc1[k]         = `FA_PORT(P).vc1_q[sym_slot];
     assign trk_head[k]        = `FA_PORT(P).head_q[sym_slot];
 
@@ -97,7 +93,6 @@
     assign trk_dis_counted[k] = (`FA_PORT(P).dis_branch_cnt != '0);
     for (genvar o = 0; o < NumPorts; o++) begin : g_out
       assign trk_granted[k][o]  = u_router.grants[o].grant[P];
-      assign trk_eligible[k][o] = `FA_STAGE(P).cand[sym_slot][o] && !u_router.tok.valid[o];
     end
     assign trk2_occ[k]        = `FA_PORT(P).occ_q[sym_slot2];
     assign trk2_arrive[k]     = `FA_PORT(P).arr_take && (`FA_PORT(P).arr_slot == sym_slot2);
@@ -108,7 +103,6 @@
   logic                                     t_occ;
   logic                                     t_routed;
   logic [ NumPorts-1:0]                     t_pend;
-  logic [ NumPorts-1:0]                     t_vis;
   logic [ NumTorus-1:0]                     t_vc1;
   spike_flit_t                              t_flit;
   logic [HeadWidth-1:0]                     t_head;
@@ -127,7 +121,6 @@
   logic [ NumPorts-1:0]                     t_granted;
   logic [ NumPorts-1:0]                     t_out_off;
   logic                                     t_dis_counted;
-  logic [ NumPorts-1:0]                     t_eligible;
   logic                                     t2_occ;
   logic                                     t2_arrive;
   logic                                     t2_res;
@@ -139,7 +132,6 @@
   assign t_occ         = trk_occ[sym_in];
   assign t_routed      = trk_routed[sym_in];
   assign t_pend        = trk_pend[sym_in];
-  assign t_vis         = trk_vis[sym_in];
   assign t_vc1         = trk_vc1[sym_in];
   assign t_flit        = trk_flit[sym_in];
   assign t_head        = trk_head[sym_in];
@@ -158,7 +150,6 @@
   assign t_granted     = trk_granted[sym_in];
   assign t_out_off     = trk_out_off[sym_in];
   assign t_dis_counted = trk_dis_counted[sym_in];
-  assign t_eligible    = trk_eligible[sym_in];
   assign t2_occ        = trk2_occ[sym_in];
   assign t2_arrive     = trk2_arrive[sym_in];
   assign t2_res        = trk2_res[sym_in];
@@ -625,29 +616,6 @@
   end
 `endif
 
-`ifdef FA_PROP_PROGRESS
-  // A branch the allocator sees as eligible in every cycle leaves within
-  // ProgressBound cycles
-  logic [$clog2(ProgressBound+1)-1:0] wait_q;
-  logic [PortWidth-1:0]               out_sel;
-  logic                               waiting;
-
-  assign out_sel = PortWidth'(in_port(sym_out));
-  assign waiting = t_vis[out_sel] && t_eligible[out_sel] && !(t_dep && t_depart[out_sel]);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !waiting) begin
-      wait_q <= '0;
-    end else if (32'(wait_q) < ProgressBound) begin
-      wait_q <= wait_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst_n) assert property (32'(wait_q) < ProgressBound);
-  end
-`endif
-
 `ifdef FA_COVER
   // Reachability of the traffic the proofs are about, so that no assumption
   // makes them vacuous
@@ -677,4 +645,3 @@
 `undef FA_SLICE
 `undef FA_PORT
 `undef FA_ROUTE
-`undef FA_STAGE

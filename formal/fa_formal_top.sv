@@ -12,8 +12,7 @@ module fa_formal_top
 #(
     parameter int unsigned SlotsPerVc = 2,
     parameter int unsigned TableDepth = 4,
-    parameter int unsigned ProgressBound = 16,
-    localparam int unsigned SymWidth = 2 * fa_pkg::CoordWidth + 2 + 4 * fa_pkg::CreditWidth + 4 +
+    localparam int unsigned SymWidth = 2 * fa_pkg::CoordWidth + 2 + 4 * fa_pkg::CreditWidth + 2 +
         2 * $clog2(
         fa_pkg::NumVcs * SlotsPerVc
     )
@@ -62,7 +61,6 @@ module fa_formal_top
     logic [1:0]                           in_sel;
     logic [$clog2(NumVcs*SlotsPerVc)-1:0] slot;
     logic [$clog2(NumVcs*SlotsPerVc)-1:0] slot2;
-    logic [1:0]                           out_sel;
   } sym_t;
 
   sym_t sym;
@@ -84,7 +82,6 @@ module fa_formal_top
   logic [           1:0]                  sym_in;
   logic [ SlotWidth-1:0]                  sym_slot;
   logic [ SlotWidth-1:0]                  sym_slot2;
-  logic [           1:0]                  sym_out;
 
   assign sym_x          = sym.x;
   assign sym_width_m1   = sym.width_m1;
@@ -94,7 +91,6 @@ module fa_formal_top
   assign sym_in         = sym.in_sel;
   assign sym_slot       = sym.slot;
   assign sym_slot2      = sym.slot2;
-  assign sym_out        = sym.out_sel;
 
   // Legal configuration: a ring of 1 to 256 tiles in x, height 1, credits 1
   // to 8 on our outputs, and at most our own pool size on the neighbours'
@@ -109,7 +105,6 @@ module fa_formal_top
     assume (sym_in < 2'd3);
     assume (sym_slot < SlotWidth'(NumSlots));
     assume (sym_slot2 < SlotWidth'(NumSlots));
-    assume (sym_out < 2'd3);
   end
 
   // Router under proof

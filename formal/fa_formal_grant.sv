@@ -32,10 +32,6 @@ module fa_formal_grant
 
   localparam int unsigned NumIn = 3;
 
-  function automatic int unsigned port_of(input int unsigned index);
-    return (index < 2) ? index : PortLocal;
-  endfunction
-
   // Reset in the first cycle only
   logic init_q = 1'b1;
   logic rst_n;
@@ -184,23 +180,16 @@ module fa_formal_grant
       .above      (path.above), \
       .group_above(path.group_above)
 
-  fa_formal_grant_obs #(
-      .NumGroups (NumVcs),
-      .Asking    (AskEast),
-      .SharedRoom(3'b011),
-      .Bound     (20)
-  ) u_obs_east (
-      `FA_OBS(g_output[0].g_stage.u_alloc_out.u_grant)
-  );
-
-  fa_formal_grant_obs #(
-      .NumGroups (NumVcs),
-      .Asking    (AskWest),
-      .SharedRoom(3'b011),
-      .Bound     (20)
-  ) u_obs_west (
-      `FA_OBS(g_output[1].g_stage.u_alloc_out.u_grant)
-  );
+  for (genvar o = 0; o < 2; o++) begin : g_obs
+    fa_formal_grant_obs #(
+        .NumGroups (NumVcs),
+        .Asking    ((o == PortEast) ? AskEast : AskWest),
+        .SharedRoom(3'b011),
+        .Bound     (20)
+    ) u_obs (
+        `FA_OBS(g_output[o].g_stage.u_alloc_out.u_grant)
+    );
+  end
 
   fa_formal_grant_obs #(
       .NumGroups (2),

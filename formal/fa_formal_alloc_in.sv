@@ -34,6 +34,9 @@ module fa_formal_alloc_in
   // Outputs of the reduced build
   localparam logic [NumPorts-1:0] Present = NumPorts'(1 << PortEast | 1 << PortWest | 1 << PortLocal);
 
+  // A torus input never routes back to its own output, while local to local is legal
+  localparam logic [NumPorts-1:0] UTurn = (PortId < NumTorus) ? NumPorts'(1 << PortId) : '0;
+
   // Pairs at the outputs of the reduced build
   function automatic logic live_pair(input int unsigned pair);
     return Present[pair/NumVcs];
@@ -80,7 +83,7 @@ module fa_formal_alloc_in
           pend_q[s] <= pend[s] & ~departed[s];
           vc1_q[s]  <= vc1[s];
         end else begin
-          pend_q[s] <= route_in[s] & Present & ~(NumPorts'(1) << PortId);
+          pend_q[s] <= route_in[s] & Present & ~UTurn;
           vc1_q[s]  <= (s < Vc2Base) ? vc1_in[s] : '0;
         end
       end

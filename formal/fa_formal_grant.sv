@@ -44,15 +44,15 @@ module fa_formal_grant
 
   always_ff @(posedge clk) held_slot_q <= held_slot;
 
-  // Nomination rules: outputs that exist and are not the input's own, banks on
-  // disjoint outputs, held only for a named output, and a held nomination
-  // names the held slot
+  // Nomination rules: outputs that exist, no U-turn at a torus input (local to
+  // local is legal), banks on disjoint outputs, held only for a named output,
+  // and a held nomination names the held slot
   always_comb begin
     if (!init_q) assume (held_slot == held_slot_q);
     for (int k = 0; k < NumIn; k++) begin
       assume (!(valid_in[k][0] && valid_in[k][1]) || (branch_in[k][0] & branch_in[k][1]) == '0);
       for (int b = 0; b < NumBanks; b++) begin
-        assume (!branch_in[k][b][k]);
+        if (k < 2) assume (!branch_in[k][b][k]);
         assume ((held_in[k][b] & ~branch_in[k][b]) == '0);
         assume (pool_in[k][b] < VcWidth'(NumVcs));
         for (int m = 0; m < NumIn; m++) begin

@@ -62,7 +62,7 @@ module fa_formal_grant
       end
     end
     for (int o = 0; o < 2; o++) begin
-      // A reserved credit is room for entering flits only
+      // The mark, when it is the last VC2 credit, is still a VC2 credit
       if (mark_last_in[o]) assume (cred_avail_in[o][Vc2]);
     end
   end

@@ -134,9 +134,9 @@ are ``bench.test`` as listed in ``dv/tests.list``.
      - No progress bound
      - A round-robin pointer per output and VC, and round robin between the
        requesting VCs.
-     - ``mc_alloc.starvation_case``, ``make formal`` (``formal-progress``,
-       not closed), ``router.vc2_same_cycle`` (VC2 heads of two and three
-       inputs for one output in one cycle)
+     - ``mc_alloc.starvation_case``, ``make formal`` (``formal-progress-out``),
+       ``router.vc2_same_cycle`` (VC2 heads of two and three inputs for one
+       output in one cycle)
    * - S6
      - With the plan's emission rule a channel may send the token of step t+1
        before its router has retired step t. A router stuck on one output can
@@ -448,8 +448,8 @@ checker, and P14 from the known issues of the fix of P11.
      - ``router.disable_after_nomination``, ``torus.reset_in_flight``, the
        credit conservation assertion of ``fa_input_port_chk``
    * - P10
-     - Found after the RTL, by the allocator testbench, the progress search of
-       ``make formal`` and ``router.disable_after_nomination``. The round
+     - Found after the RTL, by the allocator testbench, the earlier formal
+       progress search and ``router.disable_after_nomination``. The round
        robins of the input and output stages fall into schedules of two or
        three cycles that always serve another request in the cycles in which
        one slot asks: a shared slot pointer that skipped the slots of a VC
@@ -466,8 +466,8 @@ checker, and P14 from the known issues of the fix of P11.
      - ``mc_alloc.eligibility`` (seeds 1 and 2, and 3 to 8 by hand),
        ``mc_alloc.starvation_case``, ``mc_alloc.bank_order``,
        ``router.disable_after_nomination``, the progress assertions of the
-       allocator checkers. ``formal-progress`` is not closed (see "Formal
-       proofs")
+       allocator checkers. The earlier progress proof of both stages did not
+       close (see "Formal proofs")
    * - P11
      - Found by ``mgmt.vc2_one_credit`` (8 by 2 torus, one credit). In a ring
        of 2 both outputs hold a flit waiting to enter. Each serves the other's
@@ -494,7 +494,8 @@ checker, and P14 from the known issues of the fix of P11.
        asking for each only in the cycle after another input took the credit.
        A round-robin pointer that moves past the winner passes over a
        requester that asks only now and then, so no bound on the cycles with
-       room follows from the rules, and ``formal-progress`` times out.
+       room follows from the rules, and the earlier progress proof of both
+       stages timed out.
      - Starvation
      - Least-recently-used matrix arbiters in both stages (one arbiter for
        all three), a requester per bank at the outputs, a hold of a missed
@@ -659,8 +660,8 @@ within these rules:
 * The core keeps a beat and its data until ``inj_tready``. ``ej_tready`` is
   free.
 
-The proofs follow one symbolic slot of one symbolic input (and, for progress,
-one symbolic output), so they hold for every slot without enumerating the pool.
+The router proofs follow one symbolic slot of one symbolic input, so they hold
+for every slot without enumerating the pool.
 Further assertions in the harness are proved together with each property and
 make it inductive: the slot state, the arrival-order queue, the age matrix and
 the route stage agree, a management flit has one branch and a spike never
@@ -722,67 +723,62 @@ it waits like any other branch.
        pending at its output and in its group, it is the only slot of its
        bank that offers a branch in that group, and its hold lasts until the
        branch departs. The arbiter orders stay total.
-     - k-induction (smtbmc yices), depth 2, full proof in 16 s with two
-       proofs run side by side. The count of cycles itself is left to the counting step
-       above, because a summed measure did not close in 15 minutes. The
-       checker's ``a_pair_bound`` asserts the count in simulation. A
-       deliberate test bug on a copy of the tree (every clash to bank 0)
-       fails ``a_step_taken`` in a bounded run of depth 10.
+     - k-induction (smtbmc yices), depth 2, full proof in 26 s with two
+       proofs run side by side. The count of cycles itself is left to the
+       counting step above, because a summed measure did not close in 15
+       minutes. The checker's ``a_pair_bound`` asserts the count in
+       simulation.
    * - ``formal-progress-out``
-     - The output stages of east, west and local with free nominations, for
-       the output stage's part of the bound (see its harness).
-     - k-induction (smtbmc yices), depth 4, full proof in 13 s with two
-       proofs run side by side.
+     - The east, west and local output stages of the reduced build with free
+       nominations. No group is granted to a requester below an armed owed
+       requester with room, only an owed requester is armed, and only a
+       requester that can ask at the output is owed. In the groups whose
+       requesters all have room in the same cycles (VC0 and VC1 of a torus
+       output, spikes at the local output) a held nomination misses fewer
+       than K times before it is granted, K = 20 at a torus output and 21 at
+       the local output. The arbiter orders stay total.
+     - k-induction (smtbmc yices), depth 4, full proof in 22 s with two
+       proofs run side by side. The VC2 group has no miss count, because its
+       straight and entering requesters have room in different cycles.
 
-The earlier progress harness of both stages (``fa_formal_alloc``), which
-``make formal`` no longer runs, held its free inputs to rules that the loss and
-credit proofs establish on the router or that the route unit and the input
-port apply by construction:
+The two progress harnesses drive one stage each and hold its free inputs to
+the rules below. ``formal-progress-in`` runs the input stage of the local input
+with its port enabled, and keeps the pending branches of the slots itself:
 
-* A slot holds only branches that the branch rules allow from its input and
-  pool, with their VCs, and none while its input is disabled. The local input
-  has no VC1 pool, VC0 of a dateline input is dead, and a management flit has
-  one branch, which from a torus input goes straight on or to the local
-  output.
-* A slot with pending branches keeps them until each departs, and a departed
-  branch is gone in the next cycle. Only the VC2 head shows its branch, and its
-  type does not change while it is shown.
-* A slot with branches is occupied. One flit per input and cycle is written,
-  into the slot that the bank choice takes from the occupancy of that cycle,
-  and a slot is freed when its last branch departs or, before it is routed,
-  when the route stage drops it.
-* A disabled output has no credit, the VC2 mark is a VC2 credit, and room of
-  an output VC or queue is lost only in the cycle after a send on it.
+* A slot without branches may take any route result to east, west and local,
+  and a spike slot any VC1 choice. A slot with branches keeps them, with their
+  VCs, until each departs, and a departed branch is gone in the next cycle.
+* A VC2 slot holds at most one branch, as a management flit has one, and only
+  one VC2 slot (the head) shows its branch at a time.
+* The room of east, west and local (credits, entering room, ejection and
+  responder queue room), the type of the VC2 head and the grant marks are
+  free in every cycle.
+* An output grants only a branch that a registered nomination of the stage
+  names in that cycle, and whether it grants is free.
+
+``formal-progress-out`` runs the east, west and local output stages on free
+nominations of the east, west and local inputs:
+
+* The two banks of an input nominate disjoint outputs, and a torus input never
+  nominates its own output. The local input may nominate the local output.
+* A nomination is held only for an output it names. A held nomination names
+  the held slot of its input, bank and output, which is symbolic and constant
+  from reset on.
+* Credits, entering room, queue room, the tokens of every output and the
+  enables of east and west are free in every cycle. An output whose last VC2
+  credit is the mark (``mark_last``) shows a VC2 credit.
+
+Both harnesses assert reset in the first cycle only. An earlier harness of
+both stages, with round-robin arbiters, found a schedule of three cycles in
+which a waiting slot could be passed over for ever. That case led to the
+arbiters of P12, and the harness was removed.
 
 ``make formal`` also runs ``formal-cover``, which must reach a spike on east
 VC0, a management flit on west, a token on a torus output, a release marker, a
 slot leaving on a torus output and the local output together, a credit return,
 an east VC0 counter at zero and two departures of one input in one cycle. All
-are reached within 6 cycles of reset, so the assumptions leave the proved
-traffic possible.
-
-The bound N = 16 for the reduced build is the value the progress proof is meant
-to confirm, not a derived figure, and with the two-stage allocator it does not
-hold in the stage harness. A bounded search from reset (the ``search`` task of
-``fa_router.sby``, with ``abc bmc3``, and the same with ``-G ProgressBound=N``
-for N of 24, 32 and 40) finds the tracked branch still waiting after N cycles
-at step N + 2, the first step where that is possible. The ``lasso`` task, which
-``make formal`` does not run either, checks that the state of the stages and of
-the rules never comes back to an earlier value while the branch waits and no
-token is sent. It fails at step 8, so there is a schedule of three cycles that
-can repeat for ever. In the schedule found on the present input stage, the
-tracked slot (a spike from east to the local output) is nominated in two cycles
-of each period. In one the local output's round robin among the inputs of VC0
-serves the local input first, and in the other its round robin among the VCs
-serves a VC2 flit from west. In the third cycle the other bank of the east
-input holds the local output with a management flit that has no room there.
-The east input is served in every period, so the guarantee of the
-specification, which is per input, still holds, but the slot waits for ever. The stages are not the whole router, and a bounded
-search on the router (``abc bmc3``, 600 s, run on an earlier form of the input
-stage) reached step 18 of the about 20 that such a case needs, so the case is
-not confirmed there. It is listed under known issues. The allocator checker
-(``fa_alloc_in_chk``) applies a bound of 1,024 cycles at full size in every
-test. That figure is a simulation check and is not proved.
+are reached within 6 cycles of reset, so the assumptions of the router harness
+leave the proved traffic possible. The progress harnesses have no cover task.
 
 We checked that each proof can fail. For each property a one-line fault was
 applied to a copy of the RTL, and a bounded search from reset with the same
@@ -796,21 +792,31 @@ test bugs and are not part of the design.
    * - Proof
      - Deliberate test bug
    * - ``formal-loss``
-     - ``fa_alloc_out``: the output stage no longer ignores a nomination of the
-       slot it granted in the previous cycle (the condition
-       ``!(last_valid && last_input[i] && nom_slot[i][b] == last_slot)``
-       replaced by ``1'b1``). The repeated nomination of a slot whose last
-       branches have just left is granted again, and the freed slot departs a
-       second time. Failed in step 6.
+     - ``fa_alloc_grant``: the output stages no longer ignore a nomination of
+       the slot they granted in the previous cycle (the condition
+       ``!(last_valid_q && last_req_q[r] && slot[r] == last_slot_q)`` of
+       ``fresh`` replaced by ``1'b1``). The repeated nomination of a slot whose
+       last branches have just left is granted again, and the freed slot
+       departs a second time. Failed in step 6.
    * - ``formal-credit``
-     - ``fa_output_port``: every VC reports a credit
-       (``assign out.cred_avail[v] = 1'b1;``). Failed in step 6.
+     - ``fa_output_port``: VC0 and VC1 always report a credit
+       (``assign out.cred_avail[v] = 1'b1;`` for the spike VCs), and a flit
+       was sent on a VC without one. Failed in step 6.
    * - ``formal-flush``
      - ``fa_input_port``: the flush view reads the parity of the header
        sideband inverted (``if (head_q[s][HeadParity] != par[0])``), so the
        flush unit counts each waiting spike under the other parity, and a
-       token left on a torus output while a spike of its parity waited for
-       that channel. Failed in step 7.
-
-``formal-progress`` fails on the design itself, so it has no deliberate test
-bug.
+       release marker left while a spike of its parity waited for the local
+       output. Failed in step 7.
+   * - ``formal-progress-in``
+     - ``fa_alloc_in``: bank 0 wins every clash of the banks on one output
+       (``lead_bank = 1'b1`` replaced by ``lead_bank = 1'b0``). A tracked
+       pair of bank 1 at west lost a clash while its entry was above bank 0's,
+       so no pair or entry above it dropped, and ``a_step_taken`` failed in
+       step 4 of a run of depth 10.
+   * - ``formal-progress-out``
+     - ``fa_alloc_grant``: an armed owed requester no longer blocks the
+       requesters below it (``assign blocked[g][r] = 1'b0;``). The local
+       output granted a requester below an armed owed requester with room,
+       and the assertion on kept-out requesters failed in step 4 of a run of
+       depth 20.

@@ -1321,7 +1321,7 @@ The router is one design with three build options, which are parameters of
 ``fa_router``. The shipped build uses the values below, and everything else in
 this document describes that build. Other values give a smaller router of the
 same design. ``make formal`` runs its proofs on a build with the east, west and
-local ports, 2 slots per VC and a 4-word table, and three of its four proofs
+local ports, 2 slots per VC and a 4-word table, and all five of its proofs
 close (see "Formal proofs" in the design review).
 
 .. list-table::

@@ -97,6 +97,10 @@ module fa_alloc_in
     end
   endfunction
 
+  function automatic logic [VcWidth-1:0] local_group_of(input int unsigned slot_num);
+    return (slot_num >= Vc2Base) ? VcWidth'(Vc2) : VcWidth'(Vc0);
+  endfunction
+
   // Interface copies
   logic      [NumSlots-1:0][NumPorts-1:0] pend;
   // verilator lint_off UNUSEDSIGNAL
@@ -171,15 +175,18 @@ module fa_alloc_in
   bank_vec_t                                          held_pick_q[NumBanks][NumPorts][NumVcs];
   bank_vec_t                                          ptr_mask_q [NumBanks][NumPorts][NumVcs];
 
-  // Group of every branch: the branch VC at a torus output, the pool at the
-  // local output
+  // Group of every branch: the branch VC at a torus output, and at the local
+  // output the groups of its output stage. Both spike pools share group 0
+  // there, because the local output has one spike group. With a pair per pool
+  // a grant of one pool's slot ended the owed flag of the bank while its held
+  // slot of the other pool still waited.
   logic      [NumSlots-1:0][NumPorts-1:0][NumVcs-1:0] in_group;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_group
     for (genvar o = 0; o < NumPorts; o++) begin : g_out
       for (genvar v = 0; v < NumVcs; v++) begin : g_vc
         if (o == PortLocal) begin : g_local
-          assign in_group[s][o][v] = (pool_of(s) == VcWidth'(v));
+          assign in_group[s][o][v] = (local_group_of(s) == VcWidth'(v));
         end else begin : g_torus
           assign in_group[s][o][v] = (branch_vc[s][o] == VcWidth'(v));
         end

@@ -246,7 +246,7 @@ module fa_alloc_in_chk
   function automatic logic [NumVcs-1:0] group_of(input logic [SlotWidth-1:0] slot_num,
                                                  input int unsigned out_port);
     if (out_port == PortLocal) begin
-      return NumVcs'(1) << pool_of(slot_num);
+      return NumVcs'(1) << ((slot_num >= SlotWidth'(Vc2Base)) ? Vc2 : Vc0);
     end else if (slot_num >= SlotWidth'(Vc2Base)) begin
       return NumVcs'(1) << Vc2;
     end else begin
@@ -259,7 +259,7 @@ module fa_alloc_in_chk
   function automatic logic [NumVcs-1:0] nominated_group_of(input logic [SlotWidth-1:0] slot_num,
                                                            input int unsigned out_port);
     if (out_port == PortLocal) begin
-      return NumVcs'(1) << pool_of(slot_num);
+      return NumVcs'(1) << ((slot_num >= SlotWidth'(Vc2Base)) ? Vc2 : Vc0);
     end else if (slot_num >= SlotWidth'(Vc2Base)) begin
       return NumVcs'(1) << Vc2;
     end else begin

@@ -13,9 +13,11 @@ module fa_alloc_in_chk
     localparam int unsigned BankSlots = NumSlots / NumBanks,
     localparam int unsigned NumPairs = NumPorts * NumVcs,
     // verilator lint_on VARHIDDEN
-    // Bounds M and N of the shipped build, which also hold for the reduced one
+    // Upper limits of M and of N with tokens for the shipped build, which
+    // also cover the reduced one. Every pair is counted as live here, so the
+    // pair limit is above the M of the architecture.
     parameter int unsigned PairBound = NumPairs * (NumVcs + 1),
-    parameter int unsigned ProgressBound = 18240
+    parameter int unsigned ProgressBound = 31755
 ) (
     input logic clk,
     input logic rst_n,

@@ -266,7 +266,8 @@ VC has room: a credit of that VC at a torus output (and the VC2 rule below), a
 free ejection queue entry for a spike to the local output, and a free
 responder queue entry for a management request to the local output. A
 management response needs no room, because the management unit consumes it on
-arrival. Allocation is separable, input first, and pipelined over two cycles.
+arrival, although an owed request can keep it waiting for a while ("Progress
+bound"). Allocation is separable, input first, and pipelined over two cycles.
 
 We sort the branches of an input by the resource they use. The branches of an
 input's slots to output o that need room of the same kind there form a group
@@ -295,9 +296,10 @@ slice). Its candidates are the routed slots with a pending branch that has
 room, including the slot routed in this cycle. Room here is read from the
 ports' registers and queue counts, so it may be one grant out of date.
 
-Each bank keeps one arbiter over its (output, group) pairs. In this stage the
-local output has a group per pool, so every output has three pairs, 15 in the
-shipped build and 9 in the reduced one. The bank takes the top pair among
+Each bank keeps one arbiter over its (output, group) pairs. The input stage
+uses the groups of the output stages, so a torus output has three pairs and the
+local output two (spikes of both pools, and VC2), 14 in the shipped build and 8
+in the reduced one. The bank takes the top pair among
 those it has a candidate for, then a slot of that group, and nominates the
 slot with every branch that has room. The pair arbiter moves at the
 nomination. A pair that is passed over therefore has the chosen pair below it
@@ -306,8 +308,9 @@ however rarely our group has room.
 
 The two nominations of an input must name disjoint outputs. When both banks
 take a pair at the same output, a second arbiter of that output settles it.
-It orders the (bank, group) entries of both banks at the output, six in all,
-and the bank whose entry is above keeps the output. The other bank takes its
+It orders the (bank, group) entries of both banks at the output, six in all
+and four in use at the local output, and the bank whose entry is above keeps
+the output. The other bank takes its
 top pair among the outputs that the first bank's nomination leaves, and at
 each nomination the entry of the nominated pair moves below the others in its
 output's arbiter. When the two top pairs are at different outputs, bank 0
@@ -369,7 +372,9 @@ group. From the second cycle after that, which is the first in which the held
 slot can ask again, an owed requester whose branch has room keeps the group
 from every requester below it, even in cycles in which it does not ask. The
 flag clears when the requester is granted in the group or its input or the
-output is disabled. Without it, a held slot whose bank is busy with other
+output is disabled. A nomination that an owed requester above keeps out, or
+one that arrives in a cycle taken by a token or marker, makes nobody owed and
+moves no arbiter. Without it, a held slot whose bank is busy with other
 outputs can ask only in the cycle after another input took the credit, and
 that can repeat for ever, and grants to other inputs can keep moving its group
 below the others.
@@ -386,69 +391,134 @@ its siblings or the other slots of its input.
 Progress bound
 ~~~~~~~~~~~~~~
 
-We count the cycles in which a pending branch has room and no token or marker
-takes its output in the next cycle. The bound follows from three facts, each
-about one stage.
+We count the cycles in which a pending branch has room as its input stage sees
+it, from the cycle its slot is routed until the branch leaves or is removed,
+and for VC2 from the cycle its flit becomes the head of its pool. We leave out
+the cycles whose nomination would meet a flush token or release marker at the
+output in the next cycle. Such a cycle sets and clears no owed flag and moves
+no arbiter, so it only wastes the nominations that arrive in it, and we add
+its cost at the end. No port is disabled while the branch waits. For a spike
+group every requester has room in the same cycles. The bound follows from four
+facts.
 
 * A bank with a candidate in a pair nominates that pair within M of the
-  cycles in which it has one, M = P V (V + 1), with P outputs and V groups
-  per output. In each such cycle the bank either nominates its top pair or
-  loses a clash on that pair's output. A nominated pair that was above ours
-  drops below it, and no pair ever rises above ours, so that happens at most
-  P V - 1 times. A lost clash drops the other bank's entry below the entry of
-  our top pair in that output's arbiter, and it cannot rise again before our
-  top pair is nominated. Our top pair is ours or one of the pairs above it,
-  and each of these can lose at most V clashes, one to each entry of the
-  other bank.
-* A held slot is granted by its K-th nomination for its group, K = (R + 1)
-  (V + 1) for R requesters. A requester above it can spoil two of them, one by
-  winning and one by taking the room, and it then drops below, so that happens
-  at most R - 1 times. The first other failure makes the requester owed, and
-  from then on the group is granted only to it or to requesters above it. The
-  group can then lose to another group at most V - 1 times after each of
-  those grants, and one grant to a requester below can slip in before the flag
-  takes effect.
-* A branch of a held slot leaves within K M of its cycles with room. A branch
-  that is not held waits for its turn at the group's slot pointer. All slots
-  of a group have room in the same cycles, so the pointer cannot pass over a
-  slot for want of room, and it reaches the slot after at most G - 1 others,
-  G being the bank's slots that can be in the group. A start of a hold sets
-  the pointer back by one slot, to just past the held slot, so the pointer
-  takes at most 2 G nominations of the pair to come round, and each hold at
-  most K more. Every branch therefore leaves within N = G (K + 2) M of its
-  cycles with room.
+  cycles in which it has one. In each such cycle the bank either nominates
+  its top pair or loses a clash on that pair's output. A nominated pair that
+  was above ours drops below it, and no pair ever rises above ours. A lost
+  clash drops the other bank's entry below the entry of our top pair in that
+  output's arbiter, and it cannot rise again before our top pair is
+  nominated. Our top pair is ours or one of the pairs above it, and each of
+  these can lose one clash to each entry of the other bank at its output.
+  With V\ :sub:`o` groups at output o, M is the sum over the outputs of
+  V\ :sub:`o` (V\ :sub:`o` + 1).
+* A held slot is granted by its K-th nomination that is not kept out by an
+  owed requester above it, K = (R + 1) (V + 1) for R requesters. A requester
+  above it can spoil two of them, one by winning and one by taking the room,
+  and it then drops below, so that happens at most R - 1 times. The first
+  other failure makes the requester owed, and from then on the group is
+  granted only to it or to requesters above it. The group can then lose to
+  another group at most V - 1 times after each of those grants, and one grant
+  to a requester below can slip in before the flag takes effect.
+* Nominations that are kept out cost at most J = (R - 1) (V + 2) windows of M
+  cycles per hold. While our requester is kept out, the group is granted only
+  to requesters above it, and each of them then drops below it for good. We
+  split the cycles of a hold into windows that each end with a nomination of
+  the leader, the top armed requester above ours that has room, or ours when
+  there is none. The leader's held slot has room whenever ours does, so each
+  window is at most M cycles long. Our own windows are the K nominations
+  above. The others end with a grant to a requester above ours or a
+  nomination that finds the room taken by that grant, 2 (R - 1) in all, a
+  loss of the group to another group, V - 1 between two of those grants, or
+  a requester above the leader becoming armed, which each of them does once.
+* A branch that is not held waits for its turn at the group's slot pointer.
+  All slots of a group have room in the same cycles, so the pointer cannot
+  pass over a slot for want of room, and it reaches the slot after at most
+  G - 1 others, G being the bank's slots that can be in the group. A start of
+  a hold sets the pointer back by one slot, to just past the held slot, so
+  the pointer takes at most 2 G nominations of the pair to come round, and
+  each hold at most (K + J) M cycles more. Every branch therefore leaves
+  within N = G (K + J + 2) M of its cycles with room.
 
-=====================  ===  ===  ===  ===  ===  =====  ======
-Build, output          P    V    R    G    M    K      N
-=====================  ===  ===  ===  ===  ===  =====  ======
-Shipped, torus output  5    3    8    8    60   36     18,240
-Shipped, local output  5    2    10   8    60   33     16,800
-Reduced, torus output  3    3    4    2    36   20     1,584
-Reduced, local output  3    2    6    2    36   21     1,656
-=====================  ===  ===  ===  ===  ===  =====  ======
+A spike holds back the token of its parity on its own output channel. While a
+spike branch waits at a torus output, at most three tokens can take that
+output: the other VC's token of its parity and both tokens of the other
+parity. Each costs the cycle it meets and one more window, and the token of
+the other parity on the branch's own VC also takes a credit of its group, one
+window more. That adds 4 M + 3 cycles. At the local output only the release
+of the other parity can come, and it takes an ejection queue entry, so 2 M + 1
+cycles are added. The last column counts these cycles as well, as
+``a_progress_bound`` of ``fa_alloc_in_chk`` does.
+
+=====================  ===  ===  ===  ===  ===  ===  ===  ======  ===========
+Build, output          P    V    R    G    M    K    J    N       With tokens
+=====================  ===  ===  ===  ===  ===  ===  ===  ======  ===========
+Shipped, torus output  5    3    8    8    54   36   35   31,536  31,755
+Shipped, local output  5    2    10   8    54   33   36   30,672  30,781
+Reduced, torus output  3    3    4    2    30   20   15   2,220   2,343
+Reduced, local output  3    2    6    2    30   21   20   2,580   2,641
+=====================  ===  ===  ===  ===  ===  ===  ===  ======  ===========
 
 The reduced build is the one of the formal proofs (east, west and local, 2
 slots per VC, so each bank has one slot per pool). R counts the requesters
 that can ask at an output, two banks of each input other than the output's
-own, and the local output also takes the local input. M uses three pairs per
-output at every output, since the input stage keeps the local output's spike
-pools apart. A spike group can hold slots of both spike pools (a
-flit from VC1 turns onto VC0, and the local output takes both pools), so G is
-a bank's share of two pools. A VC2 group holds one head, so G = 1 there.
+own, and the local output also takes the local input. M counts every pair in
+which a bank of the local input can have a candidate, three at each torus
+output and two at the local output, because the input stage uses the output
+stage's groups there (design review P15). The pair arbiter keeps an entry for
+a third local pair, which never has a candidate. A spike group can hold slots
+of both spike pools (a flit from VC1 turns onto VC0, and the local output
+takes both pools), so G is a bank's share of two pools.
 
 The figures are bounds of the argument and are loose. They assume that room
-disappears only by a send. Entering room on VC2 can also disappear while an
-output serves a mark request, and the handback bound of "Critical bubble on
-VC2" limits that case (an output's mark is released at most once while an
-entering flit waits there), not this argument. The owed rule relies on the
-reserved credit of that section (design review P14). The credit freed by a
-handoff belongs to the waiting entering flits until one of them is sent, and
-neither a straight flit nor a mark request can take it. An owed entering flit
-that keeps its group from the requesters below it, while its bank is busy with
-other pairs, therefore only keeps the credit for itself. With the entering
-room hint that came before the reservation, the freed credit was open for one
-cycle, and an owed requester that kept the group in that cycle let the next
-request mark the credit again.
+disappears only by a send, which holds for the spike groups apart from the
+token that takes a credit. A VC2 group holds one head, so G = 1 there, and
+its count starts only when the flit is the head of its pool. A flit with j
+flits ahead of it waits for j + 1 such bounds, up to 8 in the shipped build
+and 2 in the reduced one, each counted in the cycles with room of the head of
+that time. A bound follows for VC2 only at the local output with marker
+cycles left out. A response needs no room there, but an owed request above it
+keeps the group from it while the responder queue has room, so a response
+can wait behind requests. The queue's room comes back at most R times while
+the response waits, because it is lost only by a grant of a request, and each
+return can cost a window, so the VC2 bound at the local output is
+(K + J + R + 2) M, 4,374 cycles in the shipped build and 1,470 in the
+reduced one.
+
+No bound follows from this argument in three cases, which are open:
+
+* A VC2 head holds back no token or marker. If a token or marker takes its
+  output in every cycle in which a nomination of the head arrives there, the
+  head is never owed and never granted. The neighbours can time their tokens
+  so when the head's bank spaces its nominations out with other pairs, and
+  this holds at every output.
+* A straight VC2 flit has room on the mark when the output holds it as its
+  only VC2 credit, and the release of a handoff reserves that credit without
+  a send. If the reservation is set in the cycle before each nomination of
+  the straight flit arrives, an entering flit leaves on the reserved credit,
+  and the mark comes back to the output with another entering flit waiting,
+  the straight flit never leaves.
+* An entering VC2 flit loses its room without a send when the output serves
+  a downstream request on its last free credit. The handback bound limits
+  the releases of the output's mark, not these serves. If the mark always
+  leaves the output with a straight flit instead of by a release, comes back
+  round the ring, and the downstream request takes the output's next free
+  credit each time before the entering flit's nomination arrives, the
+  entering flit never leaves.
+
+At the east and west outputs only the local input enters, so the handback
+bound of 1 holds per flit there. At north and south a waiting flit sees at
+most one release more than the entering sends of other flits while it waits,
+which is finite only when its own wait is, so no bound per flit follows from
+the cases above.
+
+The owed rule relies on the reserved credit of "Critical bubble on VC2"
+(design review P14). The credit freed by a handoff belongs to the waiting
+entering flits until one of them is sent, and neither a straight flit nor a
+mark request can take it. An owed entering flit that keeps its group from the
+requesters below it, while its bank is busy with other pairs, therefore only
+keeps the credit for itself. With the entering room hint that came before the
+reservation, the freed credit was open for one cycle, and an owed requester
+that kept the group in that cycle let the next request mark the credit again.
 
 As an example, take the shipped build and a spike in slot 5 of the west input
 (bank 1) for east on VC0, while the local input keeps east's VC0 busy and
@@ -462,7 +532,7 @@ cycles later, because its north and local pairs were above east VC0 and had
 candidates, and it finds no credit, since local bank 1 took the one that came
 back in between. Local bank 1 drops below west bank 1 as well, and west bank
 1 is now owed at east VC0. No requester of east VC0 is above it, so the next
-VC0 credit is kept for it. Bank 1 nominates slot 5 again within M = 60 of the
+VC0 credit is kept for it. Bank 1 nominates slot 5 again within M = 54 of the
 cycles with room, the nomination finds the credit there, and east grants it
 unless VC1 or VC2 is above VC0 in the group arbiter.
 
@@ -607,8 +677,9 @@ While ``reserved`` is set the output has a credit besides any mark, so it
 cannot ask. Its mark is therefore released at most once before an entering flit
 leaves there, which is the handback bound of the interface specification, and
 the output port checker asserts it. A straight flit kept from the reserved
-credit waits only for an entering flit that has room, and the reservation never
-holds the mark, so the ring keeps its bubble and the deadlock argument of the
+credit waits only for an entering flit that has room, although a later handoff
+can take its room in the same way ("Progress bound" gives no bound for it),
+and the reservation never holds the mark, so the ring keeps its bubble and the deadlock argument of the
 interface specification is unchanged. If the waiting flit's input is disabled,
 its head is discarded, ``enter_wait_other`` falls and the reservation clears in
 the next cycle, so no straight flit is held by a credit that nobody will use.

@@ -294,8 +294,9 @@ released at most once before one of them leaves there, where a release in the
 cycle in which one leaves counts for those that still wait (a handback bound of
 1). The bound is per output. Which of several waiting flits takes the reserved
 credit is up to the output's round robin, so a flit can see more than one
-handoff while flits of other entering inputs go first. Without the reservation,
-in a ring of 2 with flits waiting to enter at both outputs, the request of the
+handoff while flits of other entering inputs go first. Only the local input
+enters at the east and west outputs, so there the bound holds per flit.
+Without the reservation, in a ring of 2 with flits waiting to enter at both outputs, the request of the
 other output marks the freed credit again before the waiting flit can be
 granted on it, and the mark passes back and forth for ever. The reservation
 never holds the mark, so the ring keeps its bubble, and a straight flit kept
@@ -742,8 +743,9 @@ The shipped rules, which the RTL follows, are:
   free slot of its VC.
 * A candidate is an occupied slot that is routed, or routed in this cycle, and
   that has a pending branch whose VC has room by the registered counters. The
-  candidates of a bank at one output form a group per VC (the VC the branch
-  takes there, the pool at the local output).
+  candidates of a bank at one output form the groups of that output's stage:
+  one per VC the branch takes at a torus output, and at the local output one
+  for the spikes of both pools and one for management flits.
 * Both stages choose with least-recently-used arbiters. The winner is the
   requester that asks and has no asking requester above it, and a move puts
   the winner below all others. After reset the requesters are in index order,
@@ -773,8 +775,9 @@ The shipped rules, which the RTL follows, are:
   because its group lost, is owed in that group. From the second cycle after
   that, while its branch has room, no requester below it in the group is
   granted. The flag clears when the requester is granted in the group, or its
-  input or the output is disabled. An output therefore grants nothing in a
-  cycle in which every requester that asks is kept out in this way, and in
+  input or the output is disabled. A nomination kept out in this way, or one
+  that meets a token or marker, makes nobody owed. An output therefore grants
+  nothing in a cycle in which every requester that asks is kept out, and in
   every other cycle in which a requester asks it grants one.
 * The slot leaves on every output that granted it in that cycle, and it is
   freed with its last branch. Slots of one VC freed in one cycle return their
@@ -801,12 +804,22 @@ any source and destination. The guarantees that hold under contention are:
 * Every output grants the requester (one bank of one input) that has gone
   longest without a grant in the chosen group, and the group that has gone
   longest among those with a requester, except that a requester owed after a
-  miss of its held slot is served before those below it. A pending branch
-  leaves within 18,240 of its cycles with room at a torus output and 16,800
-  at the local output, not counting cycles in which a token or marker takes
-  the output (1,584 and 1,656 in the reduced build of the proofs). These
-  bounds come from the argument in the architecture description and are
-  loose.
+  miss of its held slot is served before those below it. A pending spike
+  branch leaves within 31,755 of its cycles with room at a torus output and
+  30,781 at the local output (2,343 and 2,641 in the reduced build of the
+  proofs). These counts include the cycles in which a token or marker takes
+  the output, of which a waiting spike branch meets at most three at a torus
+  output and one at the local output.
+* A VC2 branch to the local output leaves within 4,374 of its cycles with
+  room (1,470 in the reduced build), counted from the cycle in which its flit
+  is the head of its pool and leaving out the cycles in which a release
+  marker takes the output. A flit behind others in its pool waits for each
+  of them in turn. No bound is given for a VC2 branch to a torus output, or
+  for any VC2 branch once token and marker cycles are counted, because a VC2
+  flit holds back no token, a reservation can take the room of a straight
+  flit and a served mark request the room of an entering flit, each without
+  a send. The bounds come from the argument under "Progress bound" in the
+  architecture description and are loose.
 * VC2 flits leave each input in arrival order.
 
 Timestep flush
@@ -1077,9 +1090,12 @@ there, unless APB or another tile wrote it in between. There is no order
 between the requests of different tiles, or between the requests of one tile
 to different destinations.
 
-Responses are consumed in the cycle they reach the local output, so a response
-never waits behind requests. Requests need a free entry in the queue, and a
-request that finds the queue full waits in its input slot and holds VC2 there.
+Responses are consumed in the cycle they reach the local output and need no
+queue entry, so a full queue never holds a response back. A response can still
+wait behind a request, because a request that is owed after a miss of its held
+slot keeps the management flits below it waiting while the queue has room,
+until it is granted. Requests need a free entry in the queue, and a request
+that finds the queue full waits in its input slot and holds VC2 there.
 Software must keep at most 4 requests outstanding toward any one tile, counted
 over all tiles that send to it. This rule keeps requests and responses on VC2
 free of deadlock. If it is broken, two tiles that post writes to each other

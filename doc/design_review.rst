@@ -345,7 +345,8 @@ reviewed twice by reviewers who had no part in it, the second time against the
 architecture as written here, before the RTL. Rows P1 to P5 come from the
 first review, P6 to P9 from the second, P10 and P11 from the tests of the
 RTL, P12 and P13 from the progress proof and a reading of the allocator
-checker, and P14 from the known issues of the fix of P11.
+checker, P14 from the known issues of the fix of P11, and P15 from an
+independent review of the progress argument.
 
 .. list-table::
    :header-rows: 1
@@ -631,6 +632,45 @@ checker, and P14 from the known issues of the fix of P11.
        out rings of 3, links longer than one cycle apart from the slow
        acknowledgement, and any wait of a flit leaving the ring, which it lets
        leave at once.
+   * - P15
+     - The input stage kept a pair per spike pool at the local output, while
+       the output stage there has one spike group with one requester per
+       bank. A grant of the bank's VC1-pool slot cleared its owed flag and
+       dropped it below the others, and its held VC0-pool slot got no credit
+       for it. West bank 0 holds slot 0 (VC0 pool, local branch only) and
+       sends a steady stream of VC1-pool spikes to local, east bank 0 sends a
+       spike to local in every cycle, and the ejection queue always has room.
+       The output settles into a period of two cycles. East wins the cycles in
+       which slot 0 is nominated, a loss to a requester above that makes
+       nobody owed, west wins the others with a VC1-pool slot, and slot 0
+       never leaves. The review also found five faults in the argument of
+       "Progress bound". A nomination kept out by an armed owed requester
+       above was not counted, so N = 18,240 did not follow as written. A
+       nomination that meets a token or marker was not counted either, which
+       costs a spike branch at most three tokens but gives no bound for VC2.
+       A reservation takes a straight VC2 flit's room without a send, and
+       nothing bounded that flit's wait. The specification said that a
+       response never waits behind requests, but an owed request with queue
+       room keeps it waiting. The VC2 count starts only when the flit is the
+       head of its pool, which the text did not say.
+     - Starvation and wording
+     - At the local output the input stage uses the groups of the output
+       stage, both spike pools in one and VC2 in the other, so M counts two
+       pairs there (54 in the shipped build, 30 in the reduced one). The
+       argument now counts the kept-out nominations as J windows per hold,
+       N = G (K + J + 2) M (31,536 at a torus output and 30,672 at the local
+       output in the shipped build), and adds the cost of the tokens and the
+       marker that a spike branch can meet. It gives the VC2 bound at the
+       local output from the head of the pool and says how a flit behind the
+       head waits, and it lists the VC2 cases in which no bound follows
+       (architecture, "Progress bound"). The response rule of the
+       specification is corrected.
+     - An allocator-only probe with the schedule above never released slot 0
+       on the tree before the fix, and ``a_progress_bound`` of
+       ``fa_alloc_in_chk`` fired at about cycle 18,244. ``a_miss_bound``
+       stayed silent, because its count restarts on any grant to the bank in
+       the group. With the fix slot 0 left at cycle 17. The schedule is the
+       test ``mc_alloc.local_pool_starvation`` of the allocator testbench.
 
 Formal proofs
 -------------

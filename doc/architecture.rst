@@ -395,11 +395,11 @@ We count the cycles in which a pending branch has room as its input stage sees
 it, from the cycle its slot is routed until the branch leaves or is removed,
 and for VC2 from the cycle its flit becomes the head of its pool. We leave out
 the cycles whose nomination would meet a flush token or release marker at the
-output in the next cycle. Such a cycle sets and clears no owed flag and moves
-no arbiter, so it only wastes the nominations that arrive in it, and we add
-its cost at the end. No port is disabled while the branch waits. For a spike
-group every requester has room in the same cycles. The bound follows from four
-facts.
+output in the next cycle. The output stage sets and clears no owed flag and
+moves no arbiter in a token cycle, so the token only wastes the nominations
+that arrive with it, and we add its cost at the end. We assume that no port is
+disabled while the branch waits. For a spike group every requester has room in
+the same cycles. The bound follows from four facts.
 
 * A bank with a candidate in a pair nominates that pair within M of the
   cycles in which it has one. In each such cycle the bank either nominates

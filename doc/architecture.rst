@@ -266,7 +266,7 @@ VC has room: a credit of that VC at a torus output (and the VC2 rule below), a
 free ejection queue entry for a spike to the local output, and a free
 responder queue entry for a management request to the local output. A
 management response needs no room, because the management unit consumes it on
-arrival, although an owed request can keep it waiting for a while ("Progress
+arrival, although it can still wait behind a request there ("Progress
 bound"). Allocation is separable, input first, and pipelined over two cycles.
 
 We sort the branches of an input by the resource they use. The branches of an
@@ -374,10 +374,10 @@ from every requester below it, even in cycles in which it does not ask. The
 flag clears when the requester is granted in the group or its input or the
 output is disabled. A nomination that an owed requester above keeps out, or
 one that arrives in a cycle taken by a token or marker, makes nobody owed and
-moves no arbiter. Without it, a held slot whose bank is busy with other
-outputs can ask only in the cycle after another input took the credit, and
-that can repeat for ever, and grants to other inputs can keep moving its group
-below the others.
+moves no arbiter. Without the owed flag, a held slot whose bank is busy with
+other outputs can ask only in the cycle after another input took the credit,
+and that can repeat for ever, and grants to other inputs can keep moving its
+group below the others.
 
 On VC2 an entering flit also has room on the credit that a mark handoff
 reserves for the entering flits (design review P14). The owed rule relies on
@@ -393,13 +393,16 @@ Progress bound
 
 We count the cycles in which a pending branch has room as its input stage sees
 it, from the cycle its slot is routed until the branch leaves or is removed,
-and for VC2 from the cycle its flit becomes the head of its pool. We leave out
-the cycles whose nomination would meet a flush token or release marker at the
-output in the next cycle. The output stage sets and clears no owed flag and
-moves no arbiter in a token cycle, so the token only wastes the nominations
-that arrive with it, and we add its cost at the end. We assume that no port is
-disabled while the branch waits. For a spike group every requester has room in
-the same cycles. The bound follows from four facts.
+and for VC2 from the cycle its flit becomes the head of its pool. We assume
+that no port is disabled and ``FLUSH.PARITY`` is not written while the branch
+waits. In a token cycle the output stage grants nothing, sets and clears no
+owed flag and moves no arbiter, although a requester that is already owed
+still becomes armed. The token therefore only wastes the nominations that
+arrive with it. The facts below leave out the cycles whose nomination would
+meet a flush token or release marker at the output in the next cycle, and we
+add the cost of those afterwards, so the last column of the table counts
+every cycle with room. In a spike group every requester has room in the same
+cycles. The bound follows from four facts.
 
 * A bank with a candidate in a pair nominates that pair within M of the
   cycles in which it has one. In each such cycle the bank either nominates
@@ -418,18 +421,25 @@ the same cycles. The bound follows from four facts.
   other failure makes the requester owed, and from then on the group is
   granted only to it or to requesters above it. The group can then lose to
   another group at most V - 1 times after each of those grants, and one grant
-  to a requester below can slip in before the flag takes effect.
+  to a requester below can slip in before the flag takes effect. One more
+  nomination can fail without making anyone owed. The outcome of the miss
+  that starts the hold arrives in the cycle in which the bank chooses again,
+  before the hold is set, and if the missed slot is the only candidate of its
+  group the pointer wraps round to it, so it is nominated once more without
+  ``held``. With that one the failures add up to at most 2 (R - 1) + 2 +
+  (R + 1) (V - 1) + 1 = K - 1, so K still holds, with nothing to spare.
 * Nominations that are kept out cost at most J = (R - 1) (V + 2) windows of M
   cycles per hold. While our requester is kept out, the group is granted only
   to requesters above it, and each of them then drops below it for good. We
   split the cycles of a hold into windows that each end with a nomination of
   the leader, the top armed requester above ours that has room, or ours when
-  there is none. The leader's held slot has room whenever ours does, so each
-  window is at most M cycles long. Our own windows are the K nominations
-  above. The others end with a grant to a requester above ours or a
-  nomination that finds the room taken by that grant, 2 (R - 1) in all, a
-  loss of the group to another group, V - 1 between two of those grants, or
-  a requester above the leader becoming armed, which each of them does once.
+  there is none. In a spike group the leader's held slot has room whenever
+  ours does, so each window is at most M cycles long. Our own windows are
+  the K nominations above. The others end with a grant to a requester above
+  ours or a nomination that finds the room taken by that grant, 2 (R - 1) in
+  all, a loss of the group to another group, V - 1 between two of those
+  grants, or a requester above the leader becoming armed, which each of them
+  does once.
 * A branch that is not held waits for its turn at the group's slot pointer.
   All slots of a group have room in the same cycles, so the pointer cannot
   pass over a slot for want of room, and it reaches the slot after at most
@@ -446,8 +456,9 @@ parity. Each costs the cycle it meets and one more window, and the token of
 the other parity on the branch's own VC also takes a credit of its group, one
 window more. That adds 4 M + 3 cycles. At the local output only the release
 of the other parity can come, and it takes an ejection queue entry, so 2 M + 1
-cycles are added. The last column counts these cycles as well, as
-``a_progress_bound`` of ``fa_alloc_in_chk`` does.
+cycles are added. A write of ``FLUSH.PARITY`` would clear the flush unit's
+sent marks and let another release through after the core's next token, which
+is why the count assumes none. The last column counts these cycles as well.
 
 =====================  ===  ===  ===  ===  ===  ===  ===  ======  ===========
 Build, output          P    V    R    G    M    K    J    N       With tokens
@@ -469,28 +480,47 @@ a third local pair, which never has a candidate. A spike group can hold slots
 of both spike pools (a flit from VC1 turns onto VC0, and the local output
 takes both pools), so G is a bank's share of two pools.
 
+In simulation ``a_progress_bound`` of ``fa_alloc_in_chk`` counts every cycle
+with room of every pending branch as the input stage sees it, token and marker
+cycles included, and fires when a count reaches ``ProgressBound``, which is
+31,755, the largest shipped figure of the last column. The same limit applies
+at every output and in both builds, and to VC2 branches too, although no bound
+follows for VC2 (see the open cases below), so a failure on a VC2 branch can
+be one of those cases and not a fault of the allocator.
+
 The figures are bounds of the argument and are loose. They assume that room
 disappears only by a send, which holds for the spike groups apart from the
 token that takes a credit. A VC2 group holds one head, so G = 1 there, and
-its count starts only when the flit is the head of its pool. A flit with j
-flits ahead of it waits for j + 1 such bounds, up to 8 in the shipped build
-and 2 in the reduced one, each counted in the cycles with room of the head of
-that time. A bound follows for VC2 only at the local output with marker
-cycles left out. A response needs no room there, but an owed request above it
-keeps the group from it while the responder queue has room, so a response
-can wait behind requests. The queue's room comes back at most R times while
-the response waits, because it is lost only by a grant of a request, and each
-return can cost a window, so the VC2 bound at the local output is
-(K + J + R + 2) M, 4,374 cycles in the shipped build and 1,470 in the
-reduced one.
+its count starts only when the flit is the head of its pool.
 
-No bound follows from this argument in three cases, which are open:
+No bound follows from this argument for a VC2 branch, at any output, and the
+following waits are open:
 
-* A VC2 head holds back no token or marker. If a token or marker takes its
-  output in every cycle in which a nomination of the head arrives there, the
-  head is never owed and never granted. The neighbours can time their tokens
-  so when the head's bank spaces its nominations out with other pairs, and
-  this holds at every output.
+* A VC2 head holds back no token or marker, and one that meets a nomination
+  of the head costs the whole window up to its next nomination, not only its
+  own cycle. If a token or marker takes the head's output in every cycle in
+  which a nomination of the head arrives there, the head is never owed and
+  never granted. The neighbours can time their tokens so when the head's bank
+  spaces its nominations out with other pairs, and release markers can meet
+  the head in the same way at the local output, so this holds at every
+  output.
+* At the local output the argument would give (K + J + R + 2) M cycles with
+  room, 4,374 in the shipped build and 1,470 in the reduced one, if no marker
+  met a nomination of the head. Nothing limits those markers, as the first
+  case shows, so this is no bound. A response needs no room, but it loses to
+  a request above it that asks with room, and an owed request above it keeps
+  the group from it while the responder queue has room. The leader of the
+  VC2 group therefore need not have room when the response does. Requests
+  below the response can take and free queue entries any number of times
+  before it is kept out, and that costs it nothing. The queue's room costs
+  the response a window only while an armed request above keeps it out, and
+  then only the requests above it take entries, at most R - 1 of them, so
+  the room comes back at most R times in that state, one window each.
+* A flit behind others in its pool starts its count when it becomes the head.
+  Even with every flit ahead of it bound for the local output and the markers
+  ruled out, a flit with j flits ahead waits for j + 1 such counts (up to 8 in
+  the shipped build and 2 in the reduced one), and one behind a head for a
+  torus output has no bound at all.
 * A straight VC2 flit has room on the mark when the output holds it as its
   only VC2 credit, and the release of a handoff reserves that credit without
   a send. If the reservation is set in the cycle before each nomination of

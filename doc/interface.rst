@@ -296,11 +296,13 @@ cycle in which one leaves counts for those that still wait (a handback bound of
 credit is up to the output's round robin, so a flit can see more than one
 handoff while flits of other entering inputs go first. Only the local input
 enters at the east and west outputs, so there the bound holds per flit.
-Without the reservation, in a ring of 2 with flits waiting to enter at both outputs, the request of the
-other output marks the freed credit again before the waiting flit can be
-granted on it, and the mark passes back and forth for ever. The reservation
-never holds the mark, so the ring keeps its bubble, and a straight flit kept
-from a reserved credit waits only for an entering flit that has room.
+Without the reservation, in a ring of 2 with flits waiting to enter at both
+outputs, the request of the other output marks the freed credit again before
+the waiting flit can be granted on it, and the mark passes back and forth for
+ever. The reservation never holds the mark, so the ring keeps its bubble, and
+a straight flit kept from a reserved credit waits only for an entering flit
+that has room, although a later handoff can reserve its room again (see
+"Allocation and ordering").
 
 The request travels with the credit returns and the acknowledgement with the
 flits, so each sees the delay of its direction of the link. A port must stay
@@ -777,8 +779,9 @@ The shipped rules, which the RTL follows, are:
   granted. The flag clears when the requester is granted in the group, or its
   input or the output is disabled. A nomination kept out in this way, or one
   that meets a token or marker, makes nobody owed. An output therefore grants
-  nothing in a cycle in which every requester that asks is kept out, and in
-  every other cycle in which a requester asks it grants one.
+  nothing in a cycle in which every requester that asks is kept out or a
+  token or marker takes the output, and in every other cycle in which a
+  requester asks it grants one.
 * The slot leaves on every output that granted it in that cycle, and it is
   freed with its last branch. Slots of one VC freed in one cycle return their
   credits one per cycle.
@@ -807,19 +810,19 @@ any source and destination. The guarantees that hold under contention are:
   miss of its held slot is served before those below it. A pending spike
   branch leaves within 31,755 of its cycles with room at a torus output and
   30,781 at the local output (2,343 and 2,641 in the reduced build of the
-  proofs). These counts include the cycles in which a token or marker takes
-  the output, of which a waiting spike branch meets at most three at a torus
-  output and one at the local output.
-* A VC2 branch to the local output leaves within 4,374 of its cycles with
-  room (1,470 in the reduced build), counted from the cycle in which its flit
-  is the head of its pool and leaving out the cycles in which a release
-  marker takes the output. A flit behind others in its pool waits for each
-  of them in turn. No bound is given for a VC2 branch to a torus output, or
-  for any VC2 branch once token and marker cycles are counted, because a VC2
-  flit holds back no token, a reservation can take the room of a straight
-  flit and a served mark request the room of an entering flit, each without
-  a send. The bounds come from the argument under "Progress bound" in the
-  architecture description and are loose.
+  proofs), provided that no port is disabled and ``FLUSH.PARITY`` is not
+  written while it waits. Room is taken as the input stage sees it, the count
+  starts in the cycle in which the slot is routed, and it includes the cycles
+  whose nomination meets a flush token or release marker at the output. A
+  waiting spike branch meets at most three tokens at a torus output and one
+  release marker at the local output. These bounds come from the argument
+  under "Progress bound" in the architecture description and are loose.
+* No bound is given for a VC2 branch, at any output. A VC2 flit holds back no
+  token or release marker, so any number of them can meet its nominations. A
+  reservation can also take the room of a straight flit without a send, and a
+  served mark request the room of an entering flit. "Progress bound" in the
+  architecture description gives the schedules in which a VC2 branch waits
+  without limit.
 * VC2 flits leave each input in arrival order.
 
 Timestep flush
@@ -1091,11 +1094,13 @@ between the requests of different tiles, or between the requests of one tile
 to different destinations.
 
 Responses are consumed in the cycle they reach the local output and need no
-queue entry, so a full queue never holds a response back. A response can still
-wait behind a request, because a request that is owed after a miss of its held
-slot keeps the management flits below it waiting while the queue has room,
-until it is granted. Requests need a free entry in the queue, and a request
-that finds the queue full waits in its input slot and holds VC2 there.
+queue entry, so a full queue never holds a response back. A response still
+shares the local output's management group with requests. A request above it
+in the group's arbiter that asks with queue room is granted first, and a
+request that is owed after a miss of its held slot keeps the response waiting
+while the queue has room, even in cycles in which it does not ask. Requests
+need a free entry in the queue, and a request that finds the queue full waits
+in its input slot and holds VC2 there.
 Software must keep at most 4 requests outstanding toward any one tile, counted
 over all tiles that send to it. This rule keeps requests and responses on VC2
 free of deadlock. If it is broken, two tiles that post writes to each other

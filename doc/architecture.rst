@@ -708,9 +708,9 @@ cannot ask. Its mark is therefore released at most once before an entering flit
 leaves there, which is the handback bound of the interface specification, and
 the output port checker asserts it. A straight flit kept from the reserved
 credit waits only for an entering flit that has room, although a later handoff
-can take its room in the same way ("Progress bound" gives no bound for it),
-and the reservation never holds the mark, so the ring keeps its bubble and the deadlock argument of the
-interface specification is unchanged. If the waiting flit's input is disabled,
+can take its room in the same way ("Progress bound" gives no bound for it).
+The reservation never holds the mark, so the ring keeps its bubble and the
+deadlock argument of the interface specification is unchanged. If the waiting flit's input is disabled,
 its head is discarded, ``enter_wait_other`` falls and the reservation clears in
 the next cycle, so no straight flit is held by a credit that nobody will use.
 

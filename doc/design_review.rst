@@ -660,11 +660,13 @@ independent review of the progress argument.
        argument now counts the kept-out nominations as J windows per hold,
        N = G (K + J + 2) M (31,536 at a torus output and 30,672 at the local
        output in the shipped build), and adds the cost of the tokens and the
-       marker that a spike branch can meet. It gives the VC2 bound at the
-       local output from the head of the pool and says how a flit behind the
-       head waits, and it lists the VC2 cases in which no bound follows
-       (architecture, "Progress bound"). The response rule of the
-       specification is corrected.
+       marker that a spike branch can meet. No bound follows for a VC2
+       branch at any output, and the argument gives the schedules in which
+       one waits without limit (architecture, "Progress bound"). A figure
+       first given for VC2 at the local output left out the markers that
+       meet a nomination of the head, which nothing limits, so it is now
+       one of those open cases. The response rule of the specification is
+       corrected.
      - An allocator-only probe with the schedule above never released slot 0
        on the tree before the fix, and ``a_progress_bound`` of
        ``fa_alloc_in_chk`` fired at about cycle 18,244. ``a_miss_bound``
@@ -759,7 +761,10 @@ it waits like any other branch.
        entries above the entries of those pairs never gain a member until the
        pair is nominated, and each cycle with a candidate that does not
        nominate it removes a member. With at most 8 pairs and 27 entries the
-       pair is nominated within M = 36 of those cycles. A held slot is
+       pair is nominated within M = 36 of those cycles. The harness treats
+       all nine pairs as live, the local output's unused third pair
+       included, so its 36 is looser than the M = 30 of the reduced build
+       (architecture, "Progress bound"). A held slot is
        pending at its output and in its group, it is the only slot of its
        bank that offers a branch in that group, and its hold lasts until the
        branch departs. The arbiter orders stay total.

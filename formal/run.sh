@@ -9,8 +9,10 @@ here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
-# Each task runs one engine process. At most FA_FORMAL_JOBS tasks run at once.
-jobs_max=${FA_FORMAL_JOBS:-3}
+# Each task runs one engine process. At most FA_FORMAL_JOBS tasks run at once,
+# by default three or the number of cores if fewer.
+cores=$(nproc 2> /dev/null || echo 1)
+jobs_max=${FA_FORMAL_JOBS:-$((cores < 3 ? cores : 3))}
 for task in "${tasks[@]}"; do
   while (($(jobs -rp | wc -l) >= jobs_max)); do
     wait -n

@@ -1575,6 +1575,69 @@ module tb_mc_alloc;
     if (rounds < 100) fail($sformatf("only %0d single slots were served", rounds));
   endtask
 
+  // West bank 0 holds one VC0-pool spike for local next to a steady stream of
+  // VC1-pool spikes of the same bank for local, and east bank 0 asks for local
+  // in every cycle. Both pools share the ejection queue, so a grant of the
+  // stream must not end the owed flag of the held spike. The spike must leave
+  // within 200 cycles, far inside the progress bound, in every round.
+  task automatic test_local_pool_starvation();
+    int limit;
+    int tracked;
+    int put_cycle;
+    int waited;
+    int longest;
+    int offset;
+    int west_stream;
+    int east_stream;
+
+    clear_model();
+    limit = 200;
+    longest = 0;
+    west_stream = 0;
+    east_stream = 0;
+    for (int round = 0; round < 16 && !finished; round++) begin
+      tracked = -1;
+      offset = 1 + below(8);
+      for (int cyc = 0; !finished; cyc++) begin
+        next_cycle();
+        if (left_on(PortEast, LocalOut) >= 0) east_stream++;
+        if (left_on(PortWest, LocalOut) >= int'(PoolSlots)) west_stream++;
+
+        // Tracked spike
+        if (tracked >= 0) begin
+          waited = cycle - put_cycle;
+          if (left_on(PortWest, LocalOut) == tracked) begin
+            if (waited > longest) longest = waited;
+            break;
+          end
+          if (waited >= limit) begin
+            fail($sformatf("round %0d: west slot %0d (VC0 pool, local only) waited %0d cycles for local beside the VC1-pool stream of its bank, limit %0d",
+                           round, tracked, waited, limit));
+            return;
+          end
+        end else if (cyc == offset) begin
+          tracked = put_spike_bank(PortWest, 0, 0, 5'b10000);
+          if (tracked < 0) begin
+            fail("no free VC0-pool slot in west bank 0");
+            return;
+          end
+          put_cycle = cycle + 1;
+        end
+
+        // Streams, refilled as soon as a slot is free
+        while (put_spike_bank(PortWest, 1, 0, 5'b10000) >= 0) begin
+        end
+        while (put_spike_bank(PortEast, 0, 0, 5'b10000) >= 0) begin
+        end
+      end
+    end
+    drain(400);
+    $display("tracked west spikes served on local in 16 rounds, longest wait %0d cycles; stream grants: west VC1 pool %0d, east %0d",
+             longest, west_stream, east_stream);
+    if (!finished && (west_stream == 0 || east_stream == 0))
+      fail("the west VC1-pool stream or the east stream was never granted local");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "eligibility";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1625,15 +1688,16 @@ module tb_mc_alloc;
     next_cycle();
 
     case (test_name)
-      "eligibility":     test_eligibility();
-      "r1_case":         test_r1_case();
-      "starvation_case": test_starvation_case();
-      "blocked_sibling": test_blocked_sibling();
-      "vc2_order":       test_vc2_order();
-      "throughput":      test_throughput();
-      "accept_rotation": test_accept_rotation();
-      "bank_order":      test_bank_order();
-      default:           fail("unknown test");
+      "eligibility":           test_eligibility();
+      "r1_case":               test_r1_case();
+      "starvation_case":       test_starvation_case();
+      "blocked_sibling":       test_blocked_sibling();
+      "vc2_order":             test_vc2_order();
+      "throughput":            test_throughput();
+      "accept_rotation":       test_accept_rotation();
+      "bank_order":            test_bank_order();
+      "local_pool_starvation": test_local_pool_starvation();
+      default:                 fail("unknown test");
     endcase
     if (!finished) pass();
   end

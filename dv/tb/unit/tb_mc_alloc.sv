@@ -1166,7 +1166,7 @@ module tb_mc_alloc;
     a_left = 0;
     for (int cyc = 0; cyc < 400 && a_left < 8 && !finished; cyc++) begin
       next_cycle();
-      if (left_on(PortWest, PortEast) >= PoolSlots) a_left++;
+      if (left_on(PortWest, PortEast) >= int'(PoolSlots)) a_left++;
       while (put_spike(PortWest, 0, 5'b00001)) begin
       end
     end

@@ -47,8 +47,13 @@ Its `ID` register reads `0x46410181`.
   and U-turn and Y-to-X checks on the next hop of every management flit.
 - Multicast allocation over two cycles. Each input keeps its flits in two
   `fakeregfile_64x64` slot memory banks and nominates up to two slots per
-  cycle toward disjoint outputs. Each output grants one nomination by round
-  robin over VCs and inputs. A blocked branch never holds its siblings.
+  cycle toward disjoint outputs, each bank taking its least recently
+  nominated (output, group) pair. Each output grants one nomination with
+  least-recently-used arbiters over its groups and its ten bank requesters.
+  A slot that misses is held in its group, and a held requester that keeps
+  missing is owed and keeps its group from the requesters below it. Every
+  spike branch leaves within a stated number of its cycles with room. A
+  blocked branch never holds its siblings.
 - Hardware flush of timesteps: flush tokens, per-channel flags, a release
   strobe per step, and a hold of the core that keeps the fabric within two
   steps.
@@ -249,18 +254,48 @@ the suite, and `make ci` lists it without counting it.
   that tree. The reserved credit (design review P14) removed the hint and that
   path, and the slice synthesis has not been run again since. The flat
   synthesis met 2.5 ns with margin on the tree with the hint (table above).
+- VC2 waits have no bound (architecture, "Progress bound", and design review
+  P15). The bound of the architecture covers spike branches only (N = 31,755
+  cycles with room at a shipped torus output and 30,781 at the local output,
+  tokens and markers included, with no port disable and no `FLUSH.PARITY`
+  write during the wait). No bound follows for a VC2 flit at any output, in
+  these schedules, none of which a test or model has run:
+  - A VC2 head holds back no token or release marker. If one takes the
+    head's output in every cycle in which a nomination of the head arrives
+    there, the head is never owed and never granted. The neighbours can time
+    their tokens that way, and the core its release markers at the local
+    output.
+  - A straight VC2 flit loses its room on the mark when a handoff reserves
+    that credit for the entering flits without a send. If the reservation is
+    set before each of its nominations arrives, an entering flit leaves on
+    the reserved credit, and the mark comes back with another entering flit
+    waiting, the straight flit never leaves.
+  - An entering VC2 flit loses its room without a send when the output serves
+    a downstream mark request on its last free credit. If the mark always
+    leaves with a straight flit, comes back round the ring, and a request
+    takes the next free credit before each nomination arrives, the entering
+    flit never leaves.
+  - A VC2 flit behind others in its pool starts its count only when it is the
+    head, so one behind a head that waits at a torus output has no bound.
+  - At the north and south outputs the handback bound holds per output (a
+    mark is released at most once while entering flits wait there, asserted
+    by `a_handback_bound`), and per flit only if the flit's own wait is
+    bounded. At east and west only the local input enters, so the bound of
+    one is per flit there.
+  This is why the version is still a pre-release.
 - The progress proofs cover each stage on its own with free inputs, and they
   prove the step facts behind the bounds, not the count of cycles, which
   follows from them by counting. A proof with the summed measure did not close
   in 15 minutes. The counts are asserted in simulation by `fa_alloc_in_chk`
-  (`a_pair_bound` with the shipped M = 60, `a_progress_bound`) and
-  `fa_alloc_grant_chk` (`a_miss_bound`).
-- A deliberate test bug that removes the owed flags from the output stages
-  passes every router test it was run with and is caught only by the
-  allocator testbench (`a_miss_bound`, see design review P13).
-- The per-branch count of `fa_alloc_in_chk` (`a_progress_bound`, N = 18,240)
-  also counts cycles in which a flush token or release marker takes the
-  output, which the bound of "Progress bound" in the architecture leaves out.
+  (`a_pair_bound` with a limit of 60, above M = 54 because the checker takes
+  every pair as live, and `a_progress_bound` with N = 31,755) and
+  `fa_alloc_grant_chk` (`a_miss_bound` with K). `a_progress_bound` counts
+  every cycle with room of every pending branch, VC2 branches included, for
+  which the argument gives no bound, so it could fire on one of the VC2
+  schedules above. The K argument counts one unheld nomination after a miss
+  that no test or proof shows. `a_miss_bound` restarts on any grant to the
+  bank in the group, so it did not see the local output's pool starvation of
+  design review P15, which `a_progress_bound` caught.
 - Mutation row M43 is waived. Its fault makes the local input stage build its
   bubble from the local output's grant mark, which the local output stage
   drives at 0, so no test can tell it from the real tree. An eqy proof of the
@@ -281,8 +316,9 @@ the suite, and `make ci` lists it without counting it.
 - Verilator 5.052 does not count the arms of a function that is called only
   with constant arguments in an unrolled loop, so the three line points of
   `pool_of` in the allocator's input stage stay at zero although the code
-  runs (the local output's cover points depend on its results). They are
-  excluded in `dv/coverage/exclusions.txt` with that reason.
+  runs (it gives the pool of every nomination, which the input-stage checker
+  compares). They are excluded in `dv/coverage/exclusions.txt` with that
+  reason.
 - The coverage report adds up the hits of a cover point over every instance
   and test, so one output can make up the whole count of a point. All 12
   hits of `c_vc2_wait_while_straight` in the run above come from the north
@@ -291,18 +327,11 @@ the suite, and `make ci` lists it without counting it.
   no longer reaches with the two-stage allocator. It has not been run against
   a deliberate test bug. The bubble returned to the dateline output in
   `router.vc2_mark` comes from the peer model, not from a downstream router.
-- The reserved VC2 credit (design review P14) bounds the handbacks per
-  output: while entering flits wait at an output, its mark is released at
-  most once before one of them leaves there, which `a_handback_bound` of the
-  output port checker asserts. The bound is not per flit. Which waiting flit
-  takes the reserved credit is up to the output stage's arbiters, so a
-  flit at one entering input can see several handoffs while other entering
-  inputs go first, and the `vc2_handoff` model, which picks freely among
-  them, shows no bound per flit. The model covers a ring of 2 with one and
+- The `vc2_handoff` model of `make model` covers a ring of 2 with one and
   two credits, two entering inputs per output and an acknowledgement one
-  cycle slower than the request. It leaves out rings of 3, longer links, port
-  disables while VC2 is busy, the spike VCs and any wait of a flit leaving
-  the ring.
+  cycle slower than the request, and picks freely among the waiting entering
+  flits. It leaves out rings of 3, longer links, port disables while VC2 is
+  busy, the spike VCs and any wait of a flit leaving the ring.
 - In `router.vc2_entry_saturated` and `torus.vc2_entry_saturated` every spike
   VC is one-credit, so a VC that sends again as soon as its credit returns
   has it out in d of every d + 3 cycles, where d is the time from the flit to
@@ -324,17 +353,7 @@ the suite, and `make ci` lists it without counting it.
   `c_vc2_straight_held_by_reserve` once each, by timing its peers to the
   cycle. A change of the pipeline timing can leave a point unhit while the
   test still passes, which only `make coverage` would show.
-- On this branch `router.vc2_reserve_cases` and the two `vc2_entry_saturated`
-  tests have not been run, and its cover points are not known.
-- A reservation holds straight VC2 flits back from its credit for as long as
-  an entering flit waits and is not granted, for example while its input
-  stage nominates spikes to other outputs. No test measures how long a
-  straight flit waits behind a reservation.
-- The output stage harness of the `progress`, `search` and `lasso` formal
-  tasks assumes that a credit, once shown as available, stays available until
-  it is spent. A reservation set by a release takes the last VC2 credit away
-  from straight flits without a send, so on VC2 the assumption no longer
-  matches the output port. Those tasks were not run on this tree.
+- No test measures how long a straight VC2 flit waits behind a reservation.
 - The VC2 model of `make model` checks that a drain can always finish in some
   order of its events. The handback livelock depends on the cycle in which
   the room reaches the input stage, which the message-level model does not

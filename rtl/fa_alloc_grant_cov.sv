@@ -16,7 +16,7 @@ module fa_alloc_grant_cov
     output logic                     last_won
 );
 
-  // Requesters each one lost to since its last grant
+  // Requesters each one lost to since its last grant, while it asked
   logic [NumRequesters-1:0] lost_q[NumGroups] [NumRequesters];
   logic [NumRequesters-1:0] served[NumGroups];
 
@@ -28,7 +28,9 @@ module fa_alloc_grant_cov
       if ((ask[g] & blocked[g]) != '0) kept = 1'b1;
       for (int r = 0; r < NumRequesters; r++) begin
         logic [NumRequesters-1:0] others;
-        others = Asking & ~(NumRequesters'(1) << r);
+        // The other bank of the same input never asks here in the same
+        // cycle, because an input's nominations name disjoint outputs
+        others = Asking & ~(NumRequesters'({NumBanks{1'b1}}) << (r / NumBanks * NumBanks));
         if (served[g][r] && Asking[r] && (others & ~lost_q[g][r]) == '0) last_won = 1'b1;
       end
     end

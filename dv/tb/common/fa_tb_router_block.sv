@@ -42,7 +42,10 @@ module fa_tb_router_block
     input  logic [ 2:0] pprot,
     output logic [31:0] prdata,
     output logic        pready,
-    output logic        pslverr
+    output logic        pslverr,
+
+    // Credit counters of the torus outputs
+    output logic [fa_pkg::NumVcs-1:0][fa_pkg::CreditWidth-1:0] credit_count[4]
 );
   // The multi-router benches verilate this block once and share it between
   // their tiles. Verilator 5.052 does not substitute a hierarchical block for a
@@ -126,5 +129,11 @@ module fa_tb_router_block
       .pready(pready),
       .pslverr(pslverr)
   );
+
+  // Verilator allows no reference into a hierarchical block from outside, so
+  // the torus bench reads the counters through these ports
+  for (genvar port = 0; port < 4; port++) begin : g_count
+    assign credit_count[port] = router.g_output[port].u_output_slice.u_output_port.count;
+  end
 
 endmodule

@@ -86,6 +86,7 @@ module fa_tb_mgmt_tile (
   fa_tb_router_block router (
       .clk(tile_clk),
       .rst_n(tile_rst_n),
+      .credit_count(),
       .*
   );
 

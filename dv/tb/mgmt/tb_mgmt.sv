@@ -312,7 +312,8 @@ module tb_mgmt;
       .pprot(solo_pprot),
       .prdata(solo_prdata),
       .pready(solo_pready),
-      .pslverr(solo_pslverr)
+      .pslverr(solo_pslverr),
+      .credit_count()
   );
 
   fa_tb_apb #(

@@ -49,7 +49,10 @@ module tb_router;
   logic        pready;
   logic        pslverr;
 
-  fa_tb_router_block dut (.*);
+  fa_tb_router_block dut (
+      .credit_count(),
+      .*
+  );
 
   fa_tb_apb #(
       .Name("apb")

@@ -54,6 +54,7 @@ module fa_tb_torus_tile (
   logic [31:0] prdata;
   logic pready;
   logic pslverr;
+  logic [fa_pkg::NumVcs-1:0][fa_pkg::CreditWidth-1:0] credit_count[4];
 
   initial tb_torus.env.place_tile($sformatf("%m"), index, x, y);
 
@@ -86,6 +87,7 @@ module fa_tb_torus_tile (
       tb_torus.in_bubble[index][p] = in_bubble[p];
       tb_torus.in_mark_req[index][p] = in_mark_req[p];
       tb_torus.out_mark_ack[index][p] = out_mark_ack[p];
+      tb_torus.credit_count[index][p] = credit_count[p];
     end
   end
 

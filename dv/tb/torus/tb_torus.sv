@@ -75,6 +75,9 @@ module tb_torus;
   logic in_mark_req[MaxTiles][4];
   logic link_mark_ack[MaxTiles][4];
 
+  // Credit counters of every output, from inside the router blocks
+  logic [fa_pkg::NumVcs-1:0][fa_pkg::CreditWidth-1:0] credit_count[MaxTiles][4];
+
   // Commands to the tile agents, numbered as in the tile
   typedef enum int {
     CmdSpike = 0,

@@ -710,6 +710,33 @@
                  full, checked, held_cycles);
     endfunction
 
+    // Credit conservation in a still fabric. Every enabled output must hold
+    // exactly its programmed credits on all three VCs with nothing left in its
+    // loops, and a disabled one none. A gained credit does not show here,
+    // because the counter drops the pulse that would lift it above its
+    // programmed value, but that pulse is counted as CREDIT_OVERFLOW, which
+    // finish_run compares with the model.
+    function void check_idle_credits(string what);
+      int checked = 0;
+      foreach (tiles[i]) begin
+        int t = tiles[i];
+        for (int p = 0; p < NumTorus; p++) begin
+          int expected = port_mask[t][p] ? link_credits[t][p] : 0;
+          for (int v = 0; v < NumVcs; v++) begin
+            checked++;
+            if (int'(credit_count[t][p][v]) != expected)
+              fail(env.link_name(t, p), $sformatf(
+                   "%s: VC%0d credit counter holds %0d in a still fabric, expected %0d", what, v,
+                   credit_count[t][p][v], expected));
+            if (port_mask[t][p] && link_outstanding[t][p][v] != 0)
+              fail(env.link_name(t, p), $sformatf("%s: %0d VC%0d flits still in the credit loop",
+                                                  what, link_outstanding[t][p][v], v));
+          end
+        end
+      end
+      $display("%s: %0d output VC credit counters checked in a still fabric", what, checked);
+    endfunction
+
     // A kind of management flit named in waive (bit 0 requests for the victim,
     // 1 requests through it, 2 responses for it, 3 responses through it) is
     // not waited for at the reset
@@ -943,6 +970,7 @@
                                         fa_ref_pending(victim_x, victim_y, s), s));
       $display("%s: %0d deliveries lost by the reset and the rejoin", name, withdrawn);
       check_counters("after the rings were disabled");
+      check_idle_credits("after the rings were disabled");
       if (vc2_on) begin
         $display("%s: management flits removed from waiting %0d, discarded from disabled inputs %0d, undeliverable %0d, stray responses %0d",
                  name, vc2_removed, vc2_discarded, vc2_undeliverable, vc2_stray);
@@ -1018,6 +1046,7 @@
         for (int p = 0; p < NumTorus; p++)
           if (!link_quiet[tiles[i]][p])
             fail(env.link_name(tiles[i], p), "credits still out after the idle spell");
+      check_idle_credits("after steps 3 and 4");
       foreach (tiles[i]) knob_ready[tiles[i]] = 30;
       clear_maxima(0);
       if (vc2_on) vc2_start(2);
@@ -1039,6 +1068,7 @@
       check_full_credits($sformatf("steps %0d to %0d", step_reset + 1, last_step), 1);
       foreach (tiles[i]) knob_ready[tiles[i]] = 100;
       env.finish_run(last_step + 1);
+      check_idle_credits("at the end");
       if (vc2_on) begin
         if (vc2_held_count() != 0)
           fail(name, $sformatf("%0d management flits still in the fabric at the end",

@@ -682,6 +682,7 @@ module tb_router;
     `include "tb_router_tests.svh"
     `include "tb_router_vc2_entry.svh"
     `include "tb_router_vc2_reserve.svh"
+    `include "tb_router_owed.svh"
   endclass
 
   router_env env = new;

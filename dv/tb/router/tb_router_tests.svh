@@ -1219,6 +1219,7 @@ task automatic run_test(string name);
     "vc2_entry_saturated": test_vc2_entry_saturated();
     "mgmt_turn_drop": test_mgmt_turn_drop();
     "vc2_reserve_cases": test_vc2_reserve_cases();
+    "owed_starvation": test_owed_starvation();
     default: fail("tb", {"unknown test ", name});
   endcase
 endtask

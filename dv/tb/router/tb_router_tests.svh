@@ -1220,6 +1220,7 @@ task automatic run_test(string name);
     "mgmt_turn_drop": test_mgmt_turn_drop();
     "vc2_reserve_cases": test_vc2_reserve_cases();
     "lru_all_requesters": test_lru_all_requesters();
+    "owed_starvation": test_owed_starvation();
     default: fail("tb", {"unknown test ", name});
   endcase
 endtask

@@ -130,8 +130,8 @@ module fa_tb_router_block
       .pslverr(pslverr)
   );
 
-  // Verilator allows no reference into a hierarchical block from outside, so
-  // the torus bench reads the counters through these ports
+  // A hierarchical block of the torus build takes no reference from outside,
+  // so the torus bench reads the counters through these ports
   for (genvar port = 0; port < 4; port++) begin : g_count
     assign credit_count[port] = router.g_output[port].u_output_slice.u_output_port.count;
   end

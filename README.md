@@ -109,14 +109,14 @@ also runs with seed 1 in `dv/tests.list`.
 | Long test | Seed | Why it is not run at every landing |
 |---|---|---|
 | `torus.reset_in_flight` | 3 | Second seed of the 4x4 reset-in-flight test, 132 s of CPU time (11,113 cycles) |
-| `torus.reset_in_flight_vc2` | 3 | Second seed of its VC2 variant, 239 s of CPU time (22,737 cycles) |
+| `torus.reset_in_flight_vc2` | 3 | Second seed of its VC2 variant, 237 s of CPU time (24,709 cycles) |
 
-The long list last passed in full on 21 December 2026 with `make test-long`
-on commit 6170d65. The CPU times above are from that run, on the loaded
-machine described in the known issues. On commit 54887d6, which has the RTL
-of this tree, `torus.reset_in_flight` seed 3 passed and
-`torus.reset_in_flight_vc2` seed 3 failed its full-credit check, which is
-listed as known (see known issues).
+Both long tests passed with `dv/run_tests.sh`, the script of `make test-long`,
+on commit 9746f38, which has the allocator of this tree before the fix of the
+local output's groups (design review P15), with the idle credit check. The
+VC2 run took 236.8 s of CPU time and `torus.reset_in_flight` seed 3 90.5 s, on
+the loaded machine described in the known issues. The first CPU time of the
+table is from the full run of commit 6170d65.
 
 The flat benches (`router`, `mc_alloc`, `route_unit`), on which the mutation
 rows run, are verilated with `-fno-dfg`. With Verilator's DFG pass on, a
@@ -185,7 +185,7 @@ by the make target named beside it.
 | Line coverage of the RTL | at least 90% | 99.6% (275 of 276 points), on the tree before the merge of the reserved credit (not run on this tree) | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 96.9% (281 of 290 points), on the tree before the merge of the reserved credit (not run on this tree) | `make coverage` |
 | Cover points of the test plan | every point hit | 126 of 126 hit, on the tree before the merge of the reserved credit (not run on this tree) | `make coverage` |
-| Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved, reachability covers reached. The progress facts of the input stage (`formal-progress-in`, depth 2) and of the output stages (`formal-progress-out`, depth 4) proved, the count of cycles itself asserted in simulation only (see known issues) | `make formal` |
+| Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved, reachability covers reached. The progress facts of the input stage (`formal-progress-in`, depth 2) and of the output stages (`formal-progress-out`, depth 4) proved, both with local-to-local traffic. The count of cycles itself is asserted in simulation only, and the argument gives no bound for VC2 (see known issues) | `make formal` |
 | Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | not measured on this tree as a whole. The five rows drawn after the merge of the reserved credit were run with `dv/mutants/run.sh`, the script of `make mutants`: M39 to M42 killed by `mc_alloc.eligibility.1`, M43 waived with its reason. The other 25 live rows have not been run on this tree, and M09 left the table with its text (see known issues) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
@@ -399,25 +399,27 @@ the suite, and `make ci` lists it without counting it.
 - Remote writes are posted. Software must keep the outstanding-request rule of
   "Remote access" in the specification. Breaking it can stop VC2, and no test
   runs that case.
-- `torus.reset_in_flight_vc2` seed 3 (`make test-long`) fails on commit
-  54887d6, which has the RTL of this tree, and is listed as known. Every
-  spike was delivered (2,874 injected, 0 still expected) and every step
-  released, but `link(1,0).west` had only 1 of its 2 VC1 credits out at once
-  in steps 3 to 9, while the other 111 link VCs had all their credits out at
-  some point. It passed on commit 6170d65, before the reserved VC2 credit, and
-  the VC2 variants carry three ring spikes per tree after the reset where they
-  carried six. Whether the lighter load or the changed VC2 timing leaves that
-  VC short, or a credit is lost, has not been found out. The same link fell
-  short in the seed-1 run of an earlier tree, where a print of its credit
-  counter showed no credit lost or gained.
-- The reset-in-flight tests check that VC0 and VC1 of every link have all
-  their credits out at once at least once in the steps after the rejoin,
-  because a single step does not fill every VC. A credit lost after its VC has
-  filled once in those steps is not caught by that check. VC2 is not checked
-  that way. In `torus.reset_in_flight_vc2` and
-  `torus.reset_in_flight_vc2_ring2` a lost VC2 credit shows only where it
-  stops remote accesses, so one lost on a link with two credits can pass. The
-  log gives the number of links that had all their VC2 credits out at once.
+- The reset-in-flight tests read every output credit counter of the torus
+  through the router block wrapper whenever the fabric is idle (after the
+  rings are disabled, after the idle spell that follows steps 3 and 4, and at
+  the end). Every enabled output must hold its configured credits on all
+  three VCs and a disabled output none, and a gained credit shows as
+  `CREDIT_OVERFLOW` at the end of the run. A credit lost and gained again
+  between two of those points is not caught, and the check runs in those four
+  tests only. A deliberate test bug in a copy of the output port (a send and a
+  credit pulse in one cycle no longer cancel while any port of the router is
+  disabled) failed the new check in `torus.reset_in_flight_vc2` seed 3 and
+  `torus.reset_in_flight` seed 1. The same bug on VC2 only changed the timing
+  of the search for the reset cycle, so no run shows the check catching a VC2
+  credit. On commit 54887d6 the seed-3 VC2 run had fallen short of full
+  credit on `link(1,0).west` VC1. A copy of that tree with the idle check
+  showed every output VC at its configured credits at all three idle points
+  and no `CREDIT_OVERFLOW`, so no credit was lost or gained there, and the
+  shortfall came from the load.
+- The full-credit check after the rejoin (every VC0 and VC1 of every link has
+  all its credits out at once at least once in the steps after the rejoin)
+  stays as a check of load, because it is the only one that catches a credit
+  the counter holds but the port never uses.
 - The full-credit check after the rejoin needs spikes waiting at the far end
   of every link. Steps t+1 to t+3 hold the ejection of half the tiles, as on
   a checkerboard, which also holds the tile between the victim and some

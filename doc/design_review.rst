@@ -564,6 +564,22 @@ independent review of the progress argument.
        815 on ``a_miss_bound`` of ``fa_alloc_grant_chk`` (north output, VC1,
        bank 1 of the south input), and ``eligibility`` (seeds 1 and 2),
        ``blocked_sibling`` and ``vc2_order`` on the same assertion.
+
+       ``router.owed_starvation`` was then written for this case. It runs the
+       schedule of ``mc_alloc.starvation_case`` at tile (1,1): north takes
+       VC0 spikes turning in from east and west and VC1 spikes straight from
+       south, with every north credit back after 3 cycles. With the blocking
+       of the owed flags replaced by a constant (mutation row M44) it stopped
+       at time 161 on ``a_not_below_owed`` of ``fa_alloc_grant_chk`` (north
+       output, VC1). Run past its assertion failures, it also tripped
+       ``a_miss_bound`` at time 297 (north output, VC1, bank 0 of the south
+       input) and at time 299 (north output, VC0, bank 1 of the east input),
+       and with assertions off it failed on its own bound, with a south spike
+       still waiting after 1,497 south departures on north. On the design it
+       passes with a longest wait of 9 south departures against its bound of
+       32. North VC1 has room in every cycle of that test, so the misses are
+       all lost group contests, and no router test has a held branch whose
+       own room comes and goes.
    * - P14
      - The hint of P11 lets a flit waiting to enter leave on the freed credit
        only in the one cycle after the acknowledgement. Take the ring of 2 of

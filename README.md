@@ -296,12 +296,19 @@ the suite, and `make ci` lists it without counting it.
   that no test or proof shows. `a_miss_bound` restarts on any grant to the
   bank in the group, so it did not see the local output's pool starvation of
   design review P15, which `a_progress_bound` caught.
-- Mutation row M43 is waived. Its fault makes the local input stage build its
-  bubble from the local output's grant mark, which the local output stage
-  drives at 0, so no test can tell it from the real tree. An eqy proof of the
-  local input stage with that mark tied low did not finish in 15 minutes.
-  Rows M09 and M32 left the table as line-gone, because the reserved credit
-  realigned their statements, and M09 was the waived row before.
+- Mutation rows M09 and M43 are waived, the two the requirements allow. M09
+  changes the reset value of the output port's enable register, which differs
+  from the real one only while the port enable from the same reset is 0, and
+  eqy on the output port alone cannot prove it because the enable is a free
+  input there. M43 makes the local input stage build its bubble from the local
+  output's grant mark, which the local output stage drives at 0, so no test
+  can tell it from the real tree. An eqy proof of the local input stage with
+  that mark tied low did not finish in 15 minutes.
+- Row M44 (the owed flags of the output stages never block) was added by hand
+  and runs on the allocator bench. `router.owed_starvation` kills it as well
+  (design review P13), but in that test the held branch always has room and
+  loses group contests. No router test has a held branch whose own room comes
+  and goes.
 - The owed rule of the output stages relies on the reserved VC2 credit of a
   mark handoff (see "Progress bound" in the architecture). No test or cover
   point shows an owed entering flit at an output that holds a reserved

@@ -189,30 +189,34 @@ by the make target named beside it.
 | Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | not measured on this tree as a whole. The five rows drawn after the merge of the reserved credit were run with `dv/mutants/run.sh`, the script of `make mutants`: M39 to M42 killed by `mc_alloc.eligibility.1`, M43 waived with its reason. The other 25 live rows have not been run on this tree, and M09 left the table with its text (see known issues) | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
-| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met on commit f79c72e by all six blocks. On this RTL the output slice and the local input slice pass, and the east input slice misses WC setup by 14.7 ps (table below) | `make pnr` |
+| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met by all six blocks, each laid out from a commit with this tree's synthesized RTL of that block (table below) | `make pnr` |
 
 Block layouts, each from `make pnr BLOCK=<block>` and read by `make pnr-check`
 (slack in ps against the block's budgets in the SDC, cells without fillers and
-tap cells, area of the die). Every block passed on commit f79c72e. The input
-and output slices changed after that commit (the turn checks of management
-hops and the reserved VC2 credit), so their rows also give the runs on commit
-1873e2c, whose RTL is that of this tree. The local slice, the flush unit and
-the management unit are the same RTL on both commits.
+tap cells, area of the die). Each block was laid out from a commit whose
+synthesized RTL of that block is the same as this tree's: the input slices
+from 1d02c82, the output and local slices from 297d532, and the flush unit and
+management unit from f79c72e (only checkers, cover modules and new package
+items of theirs changed after it).
 
 | Block | Commit | Cells | Macros | Area (um2) | WC setup | BC setup | WC hold | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `fa_input_slice` (east, with its three macros) | f79c72e | 16,418 | 3 | 11,776 | +13.5 | +93.7 | +44.1 | +18.7 | 0 | 0 |
-| `fa_input_slice` (east) | 1873e2c | 16,505 | 3 | 11,776 | -14.7 | +88.8 | +60.5 | +20.0 | 0 | 0 |
-| `fa_input_slice_local` (with its three macros) | f79c72e | 15,706 | 3 | 11,776 | +15.8 | +99.6 | +43.7 | +18.0 | 0 | 0 |
-| `fa_input_slice_local` | 1873e2c | 16,001 | 3 | 11,776 | +1.5 | +84.5 | +53.3 | +19.7 | 0 | 0 |
-| `fa_output_slice` (east) | f79c72e | 2,048 | 0 | 1,360 | +56.3 | +134.1 | +36.5 | +25.6 | 0 | 0 |
-| `fa_output_slice` (east) | 1873e2c | 2,092 | 0 | 1,391 | +35.7 | +195.3 | +30.2 | +31.5 | 0 | 0 |
-| `fa_local_slice` | f79c72e | 3,819 | 0 | 1,987 | +24.1 | +192.4 | +33.2 | +24.1 | 0 | 0 |
+| `fa_input_slice` (east, with its three macros) | 1d02c82 | 17,321 | 3 | 11,776 | +15.6 | +95.3 | +40.0 | +20.8 | 0 | 0 |
+| `fa_input_slice_local` (with its three macros) | 1d02c82 | 18,317 | 3 | 11,776 | +12.7 | +95.5 | +41.8 | +22.2 | 0 | 0 |
+| `fa_output_slice` (east) | 297d532 | 2,761 | 0 | 2,107 | +40.7 | +188.8 | +32.1 | +29.4 | 0 | 0 |
+| `fa_local_slice` | 297d532 | 4,619 | 0 | 2,592 | +101.1 | +209.0 | +39.4 | +23.3 | 0 | 0 |
 | `fa_flush_unit` | f79c72e | 690 | 0 | 217 | +51.4 | +168.3 | +34.9 | +19.7 | 0 | 0 |
 | `fa_mgmt` | f79c72e | 13,353 | 0 | 4,338 | +4.1 | +82.0 | +38.6 | +21.1 | 0 | 0 |
 
-Each input slice took about 2 to 2.5 hours on two threads of the 8-core
-machine while other builds kept it at a load average of 10 to 30.
+The east input slice had missed WC setup by 14.7 ps on the tree before the
+allocator of this one (commit 1873e2c, worst path from the header sideband
+register `head_q` to the `flush_src_pend_spike` output). Its budget for that
+output was then raised from 440 to 460 ps, the time at which the flush unit's
+own budget already takes those flags to arrive, and the local input slice's
+from 450 to 460 ps, so the flush unit's share is unchanged. The input slices
+took about 1 hour 40 minutes each on two threads of the 8-core machine, half
+an hour of it to the end of global routing, while bench builds and CI runs
+kept the machine at a load average of 12 to 20.
 
 The coverage figures come from the coverage data of the `make coverage` run
 inside the two-core `.ci/run` of commit 5250141, which has the RTL of this
@@ -518,19 +522,15 @@ the suite, and `make ci` lists it without counting it.
   reset where they carried six. A profile of one torus run put about 75% of its
   time in the evaluation of the router blocks, which the torus bench does for
   all 64 tiles of its 8 by 8 build, also in tests of 4 by 4 and smaller tori.
-- The east input slice misses its WC setup budget by 14.7 ps on commit
-  1873e2c, which has the RTL of this tree (`make pnr BLOCK=fa_input_slice`,
-  read by `make pnr-check`). Its worst path runs from the header sideband
-  register of the input port (`head_q`) to the `flush_src_pend_spike` output,
-  the pending-spike flags toward the flush unit. On commit f79c72e, before the
-  turn checks of management hops and the reserved VC2 credit, the same block
-  passed with +13.5 ps, so two attempts on the two trees give +13.5 and
-  -14.7 ps. The local input slice passes on commit 1873e2c with +1.5 ps. The
-  SDC budgets of `out_cred_nonmark` are those that `make pnr-budgets` measured
-  for `out_nonmark_hint` on the `make synth-slices` netlist of the tree with
-  the hint, and have not been measured again.
-- The management unit passes WC setup by 4.1 ps only, and the local input
-  slice by 1.5 ps on commit 1873e2c.
+- The SDC budgets of `out_cred_nonmark` are those that `make pnr-budgets`
+  measured for `out_nonmark_hint` on the `make synth-slices` netlist of the
+  tree with the entering room hint, and the `nom_held` budgets are those of
+  the `nom_urgent` flag it replaced. Neither has been measured again, and
+  `make synth-slices` has not been run on the allocator of this tree. The
+  `flush_src_pend_spike` budgets of the input slices were set by hand to the
+  flush unit's own input time (see "Measured results").
+- The management unit passes WC setup by 4.1 ps only, and the input slices by
+  15.6 and 12.7 ps.
 - The router's top-level assembly is not laid out, because the router, about
   80,000 cells with 15 macros, is past what a layout on these machines can
   take, and an assembly of the laid-out blocks with the flow's hierarchical

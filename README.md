@@ -149,7 +149,7 @@ generated C++ went from 85.6 MB to 58.7 MB.
 | `make pnr-budgets` | Boundary time of every block port on the `make synth-slices` netlist, for the layout budgets (outside CI) |
 | `make gatesim` | The `make synth` netlist in one router test (Verilator) and from X through reset (Icarus) (outside CI) |
 
-The full router is about 80,000 cells with 15 macros, past the 40,000 cells
+The full router is about 88,000 cells with 15 macros, past the 40,000 cells
 that a layout on these machines can take, so it is laid out block by block at
 full size from one configuration (`syn/pnr/config.mk`, the block chosen by
 `BLOCK`) and one SDC (`syn/pnr/constraint.sdc`). The blocks are the east input
@@ -178,9 +178,9 @@ by the make target named beside it.
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Hop latency, idle router, every input to every output, every multicast branch | 3 cycles | 3 cycles for every pair, local to local included | `make test` (`router.latency`) |
-| Output busy under saturation, weighted single-destination traffic | at least 70% on every output | east 84.2%, west 84.0%, north 88.5%, south 91.1%, local 98.1% (seed 1). Lowest output 83.9% (west) with seed 2 and 80.9% (west) with seed 3 | `make test` (`router.saturation` seeds 1, 2 and 3) |
+| Output busy under saturation, weighted single-destination traffic | at least 70% on every output | east 84.6%, west 84.3%, north 88.8%, south 89.8%, local 96.7% (seed 1). Lowest output 82.8% (west) with seed 2 and 80.9% (west) with seed 3 | `make test` (`router.saturation` seeds 1, 2 and 3) |
 | Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | 46 cycles against a bound of 50 (longest path 14 links) | `make test` (`torus.release_latency`) |
-| Clock, ASAP7 slow corner, flat synthesis | 400 MHz (2.5 ns), no negative slack | worst setup slack +258.6 ps, no negative slack, 79,654 cells, 29,117 um2 | `make synth` |
+| Clock, ASAP7 slow corner, flat synthesis | 400 MHz (2.5 ns), no negative slack | worst setup slack +475.2 ps (APB address to `pslverr`), no negative slack, 88,243 cells, 30,667 um2, on the RTL of this tree | `make synth` |
 | Clock, ASAP7 slow corner, synthesis with the slice hierarchy kept | at least +250 ps worst setup slack | not met. +172.8 ps (see known issues) | `make synth-slices` |
 | Line coverage of the RTL | at least 90% | 99.6% (275 of 276 points), on the tree before the merge of the reserved credit (not run on this tree) | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 96.9% (281 of 290 points), on the tree before the merge of the reserved credit (not run on this tree) | `make coverage` |
@@ -257,7 +257,7 @@ the suite, and `make ci` lists it without counting it.
   the output port into the input stages' pointers, which was the worst path of
   that tree. The reserved credit (design review P14) removed the hint and that
   path, and the slice synthesis has not been run again since. The flat
-  synthesis met 2.5 ns with margin on the tree with the hint (table above).
+  synthesis of this tree meets 2.5 ns with margin (table above).
 - VC2 waits have no bound (architecture, "Progress bound", and design review
   P15). The bound of the architecture covers spike branches only (N = 31,755
   cycles with room at a shipped torus output and 30,781 at the local output,
@@ -532,7 +532,7 @@ the suite, and `make ci` lists it without counting it.
 - The management unit passes WC setup by 4.1 ps only, and the input slices by
   15.6 and 12.7 ps.
 - The router's top-level assembly is not laid out, because the router, about
-  80,000 cells with 15 macros, is past what a layout on these machines can
+  88,000 cells with 15 macros, is past what a layout on these machines can
   take, and an assembly of the laid-out blocks with the flow's hierarchical
   option has not been tried. The block layouts show that each block meets its
   share of the cycle, not that the router meets 400 MHz after layout. The

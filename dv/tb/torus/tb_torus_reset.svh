@@ -59,6 +59,7 @@
     int held_deliveries = 0;
     int lost_in_reset = 0;
     int dead_arrivals = 0;
+    int dead_tokens = 0;
     int first_cycle_arrivals = 0;
     int credits_ignored = 0;
     int sent_at_reset_edge = 0;
@@ -153,6 +154,9 @@
       if (!port_mask[receiver][in_port]) begin
         dead_arrivals++;
         if (receiver == victim && cycle == victim_first_cycle) first_cycle_arrivals++;
+        if (trace)
+          $display("%0d %s drops spike id %0d on VC%0d at its disabled %s input", cycle,
+                   where(receiver), fid(flit), vc, port_name(in_port));
         return;
       end
 
@@ -163,6 +167,21 @@
                                                                fid(flit), port_name(in_port)));
       copies[key] = '{tile: receiver, in_port: in_port, in_vc: vc, step: item.step, flit: flit,
                       remaining: branches, vc1: vc1};
+    endfunction
+
+    // The model walks spikes only, so a token dropped at a disabled input is
+    // added to its DEAD_CHANNEL count here. A neighbour can send one to the
+    // victim after the reset edge, as soon as it gets a credit back.
+    function void token_arrive(int sender, int port, int vc);
+      int receiver = neighbour_of[sender][port];
+      int in_port = opposite(port);
+      if (receiver == victim && victim_in_reset) return;
+      if (port_mask[receiver][in_port]) return;
+      dead_tokens++;
+      fa_ref_add_errors(env.tile_x(receiver), env.tile_y(receiver), ErrDeadChannel, 1);
+      if (trace)
+        $display("%0d %s drops a token on VC%0d at its disabled %s input", cycle, where(receiver),
+                 vc, port_name(in_port));
     endfunction
 
     function void observe_links();
@@ -204,6 +223,8 @@
             if (link_vc[t][p] < 2) last_spike_activity = cycle;
             if (link_vc[t][p] < 2 && ftype(link_flit[t][p]) == TypeSpike)
               arrive(t, p, int'(link_vc[t][p]), link_flit[t][p]);
+            else if (link_vc[t][p] < 2 && ftype(link_flit[t][p]) == TypeToken)
+              token_arrive(t, p, int'(link_vc[t][p]));
             else if (vc2_on && link_vc[t][p] == 2) vc2_arrive(t, p, link_flit[t][p]);
           end
           for (int v = 0; v < 2; v++) begin
@@ -763,6 +784,7 @@
       held_deliveries = 0;
       lost_in_reset = 0;
       dead_arrivals = 0;
+      dead_tokens = 0;
       first_cycle_arrivals = 0;
       credits_ignored = 0;
       sent_at_reset_edge = 0;
@@ -931,9 +953,9 @@
       settle("the reset", 60, 20000);
       if (first_cycle_arrivals == 0)
         fail(name, "no spike arrived at the victim in the first cycle after its reset");
-      $display("%s: lost in the victim %0d copies (%0d of them not yet ejected), %0d arrivals lost in reset, %0d dropped at its disabled ports (%0d in the first cycle), %0d credit pulses ignored",
+      $display("%s: lost in the victim %0d copies (%0d of them not yet ejected), %0d arrivals lost in reset, %0d dropped at its disabled ports (%0d in the first cycle) and %0d tokens, %0d credit pulses ignored",
                name, held_copies, held_deliveries, lost_in_reset, dead_arrivals,
-               first_cycle_arrivals, credits_ignored);
+               first_cycle_arrivals, dead_tokens, credits_ignored);
 
       // Rejoin, step 1 for management: every remote access ends, by its
       // response or by its timeout

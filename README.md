@@ -115,8 +115,11 @@ Both long tests passed with `dv/run_tests.sh`, the script of `make test-long`,
 on commit 9746f38, which has the allocator of this tree before the fix of the
 local output's groups (design review P15), with the idle credit check. The
 VC2 run took 236.8 s of CPU time and `torus.reset_in_flight` seed 3 90.5 s, on
-the loaded machine described in the known issues. The first CPU time of the
-table is from the full run of commit 6170d65.
+the loaded machine described in the known issues. On commit 94f9f16, with the
+RTL of this tree, `torus.reset_in_flight` seed 3 passed (84.8 s) and
+`torus.reset_in_flight_vc2` seed 3 failed before its reset, so it is listed as
+known (see known issues). The first CPU time of the table is from the full run
+of commit 6170d65.
 
 The flat benches (`router`, `mc_alloc`, `route_unit`), on which the mutation
 rows run, are verilated with `-fno-dfg`. With Verilator's DFG pass on, a
@@ -427,6 +430,18 @@ the suite, and `make ci` lists it without counting it.
   showed every output VC at its configured credits at all three idle points
   and no `CREDIT_OVERFLOW`, so no credit was lost or gained there, and the
   shortfall came from the load.
+- `torus.reset_in_flight_vc2` seed 3 (`make test-long`) fails on commit
+  94f9f16, which has the RTL of this tree, before any reset: its search for
+  the reset cycle found no cycle of step 2 in which every kind of flit it
+  needs was on the victim's links together within 30,000 cycles (spikes were
+  on every link, but not the management flits). It passed on commit 9746f38,
+  before the fix of the local output's groups changed the timing. The search
+  depends on timing and has not been made robust, so this run tests nothing
+  on this tree.
+- `torus.reset_in_flight_ring2` seed 1 dropped two flush tokens at the
+  victim's disabled ports after its reset, which the testbench now predicts
+  as `DEAD_CHANNEL` counts. No test forces a token onto a disabled port, so
+  whether the case runs depends on timing.
 - The full-credit check after the rejoin (every VC0 and VC1 of every link has
   all its credits out at once at least once in the steps after the rejoin)
   stays as a check of load, because it is the only one that catches a credit

@@ -664,6 +664,7 @@ module tb_router;
   logic reset_was_high = 1;
   bit   west_busy_at_reset = 0;
   bit   busy_at_reset[4];
+  bit   ejecting_at_reset = 0;
   bit   reset_edge_seen = 0;
   always @(posedge clk) begin
     reset_was_high <= rst_n;
@@ -671,6 +672,7 @@ module tb_router;
       reset_edge_seen = 1;
       west_busy_at_reset = out_valid[West];
       for (int p = 0; p < 4; p++) busy_at_reset[p] = out_valid[p];
+      ejecting_at_reset = ej_tvalid && !ej_tready;
     end
   end
 

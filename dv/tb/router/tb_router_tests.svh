@@ -1124,16 +1124,30 @@ task automatic test_reset_held_flits();
 endtask
 
 // Straight streams on both rings keep every torus output sending, and the
-// reset comes in a cycle in which all four link registers hold a flit
+// reset comes in a cycle in which all four link registers hold a flit and a
+// stalled core leaves spikes in the ejection queue
 task automatic test_reset_busy_outputs();
   int trees[4] = '{123, 120, 121, 122};
   int source[4] = '{West, East, South, North};
+  int local_tree = 124;
+  int local_spikes = 6;
   int idle_errors = 0;
   int waited;
   bit all_busy;
+  longint delivered_before;
   reset_plan();
   for (int p = 0; p < 4; p++) set_entry(trees[p], 1 << p);
+  set_entry(local_tree, 1 << Local);
   configure(4, 4, 1, 1, 'hF);
+
+  // Spikes for the core pile up behind ej_tready held low. They come on VC1,
+  // so that the VC0 streams below keep their slots.
+  core.ready_stall = 1;
+  repeat (2) @(posedge clk);
+  delivered_before = core.delivered;
+  for (int n = 0; n < local_spikes; n++) void'(send_spike(North, 1, step_now, local_tree));
+  for (waited = 0; !ej_tvalid && waited < 200; waited++) @(posedge clk);
+  if (!ej_tvalid) fail("reset", "no spike reached the ejection queue");
 
   for (int n = 0; n < 300; n++)
     for (int p = 0; p < 4; p++) void'(send_spike(source[p], 0, step_now, trees[p]));
@@ -1154,11 +1168,20 @@ task automatic test_reset_busy_outputs();
     if (!reset_edge_seen || !busy_at_reset[p])
       fail("reset", $sformatf("the %s output was not sending in the first cycle of reset",
                               port_name(p)));
+  if (!reset_edge_seen || !ejecting_at_reset)
+    fail("reset", "no spike waited for ej_tready in the first cycle of reset");
+  if (core.delivered != delivered_before)
+    fail("reset", "ejection while ej_tready was low");
   for (int p = 0; p < 4; p++) `ON_PEER(p, stop())
   expected.delete();
   peer_plan.delete();
   core.plan.delete();
   core.restart(0);
+
+  // The core is ready again before the reset ends, so that a spike left in the
+  // ejection queue would be taken and reported
+  core.ready_stall = 0;
+  repeat (2) @(posedge clk);
   rst_n <= 1;
   step_now = 0;
 
@@ -1175,14 +1198,25 @@ task automatic test_reset_busy_outputs();
   check_word(RegPortEnable, 0, 'hF, "PORT_ENABLE after reset");
   check_word(RegFlush, 'h4, 'h01FF_000F, "FLUSH after reset");
 
-  // The same streams in a clean step afterwards
+  if (core.delivered != delivered_before)
+    fail("reset", $sformatf("%0d spikes ejected after the reset",
+                            core.delivered - delivered_before));
+
+  // The same streams in a clean step afterwards, and only the new spikes for
+  // the core are delivered
   for (int p = 0; p < 4; p++) set_entry(trees[p], 1 << p);
+  set_entry(local_tree, 1 << Local);
   configure(4, 4, 1, 1, 'hF);
+  delivered_before = core.delivered;
   for (int n = 0; n < 20; n++)
     for (int p = 0; p < 4; p++) void'(send_spike(source[p], 0, 0, trees[p]));
+  for (int n = 0; n < local_spikes; n++) void'(send_spike(North, 1, 0, local_tree));
   close_step(0);
   step_now = 1;
   final_checks();
+  if (core.delivered - delivered_before != local_spikes)
+    fail("reset", $sformatf("%0d spikes ejected in the step after reset, expected %0d",
+                            core.delivered - delivered_before, local_spikes));
 endtask
 
 task automatic run_test(string name);

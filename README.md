@@ -338,8 +338,13 @@ the suite, and `make ci` lists it without counting it.
   hits of `c_vc2_wait_while_straight` in the run above come from the north
   output, for example. `router.reset_busy_outputs` was written to hit
   `c_reset_output_east`, which the random timing of `router.reset_mid_traffic`
-  no longer reaches with the two-stage allocator. It has not been run against
-  a deliberate test bug. The bubble returned to the dateline output in
+  no longer reaches with the two-stage allocator, and `c_reset_ejection`,
+  which the least-recently-used allocator's timing no longer reached in any
+  test. It checks that the spikes waiting in a full ejection queue at the
+  reset are not ejected afterwards. It has not been run against a deliberate
+  test bug of the RTL. `c_reset_input_local` and `c_reset_mgmt` are still
+  reached by the timing of `router.reset_held_flits` only. The bubble
+  returned to the dateline output in
   `router.vc2_mark` comes from the peer model, not from a downstream router.
 - The `vc2_handoff` model of `make model` covers a ring of 2 with one and
   two credits, two entering inputs per output and an acknowledgement one

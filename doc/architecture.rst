@@ -754,7 +754,7 @@ another entering flit still waits. From every state it reaches, each output
 must be able to send an entering flit again and the ring inputs must be able
 to empty, which rules out a deadlock. Because the model picks freely among
 the entering inputs, it gives no bound for one flit, which waits for the
-output stage's round robin.
+output stage's arbiters.
 
 Two variants must pass. With two credits per link a straight flit can meet a
 reserved credit, and a release can fall in the cycle of an entering send. With
@@ -765,7 +765,7 @@ The model leaves out the spike VCs themselves, the input and bank choice of the
 allocator, links longer than the die link apart from the slow acknowledgement,
 port disables and resets while VC2 is busy, rings of 3 or more, and any wait
 of a flit leaving the ring, which always leaves in the cycle it is nominated.
-Its adversary is stronger than the RTL's round robins, since a VC2 grant may
+Its adversary is stronger than the RTL's arbiters, since a VC2 grant may
 be lost in every cycle, so it shows that entry waits only for the output
 stage, not that the output stage picks VC2 within a bound.
 

@@ -293,7 +293,7 @@ besides any mark. While VC2 flits wait to enter at an output, its mark is
 released at most once before one of them leaves there, where a release in the
 cycle in which one leaves counts for those that still wait (a handback bound of
 1). The bound is per output. Which of several waiting flits takes the reserved
-credit is up to the output's round robin, so a flit can see more than one
+credit is up to the output's arbiters, so a flit can see more than one
 handoff while flits of other entering inputs go first. Only the local input
 enters at the east and west outputs, so there the bound holds per flit.
 Without the reservation, in a ring of 2 with flits waiting to enter at both

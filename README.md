@@ -92,14 +92,18 @@ yices, eqy, ccache, gcc and GNU make.
 `make ci` takes its job count from `nproc`, so it uses the cores it is given,
 including a `taskset` mask. The bench builds share one pool of make jobs, the
 tests run side by side, and the mutation rows run under one make whose job
-slots their rebuilds share. Held to two cores with `taskset -c 0,1`, one run of
-`.ci/run` on a clean clone of commit 2235167 with an empty `HOME` took 77
-minutes (4,620 s). The bench builds took about 15 minutes, the tests 9, `make
-formal` 4 and `make mutants` 50, of which three rows (M08, M14 and M19) spent
-about 1,000 s each rebuilding the whole router bench. A second run, on commit
-5250141 beside another one, is described under known issues. Both ran
-while layouts and bench builds of other work kept the other cores busy. The
-half-hour aim on eight cores has not been measured on this tree.
+slots their rebuilds share. `make formal` runs at most three proofs at once,
+and no more than there are cores. Held to two cores with `taskset -c 0,1`,
+one run of `.ci/run` on a clean clone of commit 1c862f9 with an empty `HOME`
+took 78 minutes (4,678 s): lint and elaboration 1 minute, the bench builds
+16, the tests 8, `make formal` 3 and `make mutants` 50. It ended with
+`128 passed, 2 failed`, the two being `torus.reset_in_flight_ring2`, whose
+testbench did not yet predict flush tokens dropped at a disabled port, and
+the cover point `c_reset_ejection`, both fixed since. The other six cores were
+busy all the while with a second CI run, layouts and bench builds. The
+half-hour aim on eight cores has not been measured on a quiet machine. A
+`.ci/run` of the same commit held to six cores beside it took 62 minutes
+(3,746 s) at a load average of 12 to 20.
 
 The tests that take too long for every landing are kept in
 `dv/tests-long.list`, which `make test-long` runs on the same benches outside
@@ -510,27 +514,15 @@ the suite, and `make ci` lists it without counting it.
   so localizing stays on. Every row's unit sits only in the router, torus and
   management benches or already runs on the smallest bench that holds it, so
   no row was moved to another bench.
-- The time of `make ci` rests on two runs held to two cores (see "Use").
-  The run on commit 2235167 ended with `118 passed, 1 failed`, the failure
-  being the cover point of the management turn drop, which
-  `router.mgmt_turn_drop` now reaches. The run on commit 5250141, which
-  has the RTL of this tree and all its tests but `router.vc2_reserve_cases`,
-  was held to cores 2 and 3 while a second `.ci/run` used cores 0 and 1 and
-  two layouts the others. It had not finished after 100 minutes, with 25 of
-  its 29 mutation rows done, its builds having taken about 20 minutes, its
-  tests 10 and formal 4. Its checks up to then failed only on the cover points of
-  the reserved credit, which `router.vc2_reserve_cases` now reaches, and on M32, whose line the reserved credit realigned
-  so that the runner no longer found its text. Every other row that had run
-  was killed or proved equivalent. The table now follows the new spacing, and
-  `dv/mutants/run.sh M32` on commit 45d0c37 killed it with
-  `mc_alloc.eligibility.1`. So the 100-minute aim is shown on
-  commit 2235167 only, and not on a quiet machine. Most of the time goes to the
-  mutation rows whose fault renumbers the generated classes of the router
-  bench, so that the whole bench recompiles (M08, M14 and M19, about 1,000 s
-  each on two cores). `-fno-dfg` stopped that for the other router rows, and
-  `-fno-localize` would stop it for M08 and M14, but a router bench built with
-  it failed `router.vc2_mark_handback` and a management bench failed
-  `mgmt.remote_rw` and `mgmt.vc2_one_credit`, for a reason not found.
+- The time of `make ci` rests on one run held to two cores (see "Use") on a
+  machine whose other cores were busy, on a commit before the last two test
+  fixes. Most of the mutation time goes to the rows whose fault renumbers the
+  generated classes of a bench, so that the whole bench recompiles (M08, M14
+  and M19 on the router bench, M44 on the allocator bench). `-fno-dfg`
+  stopped that for the other router rows, and `-fno-localize` would stop it
+  for M08 and M14, but a router bench built with it failed
+  `router.vc2_mark_handback` and a management bench failed `mgmt.remote_rw`
+  and `mgmt.vc2_one_credit`, for a reason not found.
 - `torus.reset_in_flight_vc2` and `torus.reset_in_flight_vc2_ring2` take 264 s
   of CPU time each on the loaded machine, above the aim of about two minutes
   per test. Their cycles go to the search for the reset cycle, to the wait

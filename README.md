@@ -189,11 +189,11 @@ by the make target named beside it.
 | Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | 46 cycles against a bound of 50 (longest path 14 links) | `make test` (`torus.release_latency`) |
 | Clock, ASAP7 slow corner, flat synthesis | 400 MHz (2.5 ns), no negative slack | worst setup slack +475.2 ps (APB address to `pslverr`), no negative slack, 88,243 cells, 30,667 um2, on the RTL of this tree | `make synth` |
 | Clock, ASAP7 slow corner, synthesis with the slice hierarchy kept | at least +250 ps worst setup slack | not met. +172.8 ps (see known issues) | `make synth-slices` |
-| Line coverage of the RTL | at least 90% | 99.6% (275 of 276 points), on the tree before the merge of the reserved credit (not run on this tree) | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 96.9% (281 of 290 points), on the tree before the merge of the reserved credit (not run on this tree) | `make coverage` |
-| Cover points of the test plan | every point hit | 126 of 126 hit, on the tree before the merge of the reserved credit (not run on this tree) | `make coverage` |
+| Line coverage of the RTL | at least 90% | 98.9% (259 of 262 points) | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 96.9% (250 of 258 points) | `make coverage` |
+| Cover points of the test plan | every point hit | 139 of 139 hit | `make coverage` |
 | Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved, reachability covers reached. The progress facts of the input stage (`formal-progress-in`, depth 2) and of the output stages (`formal-progress-out`, depth 4) proved, both with local-to-local traffic. The count of cycles itself is asserted in simulation only, and the argument gives no bound for VC2 (see known issues) | `make formal` |
-| Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | not measured on this tree as a whole. The five rows drawn after the merge of the reserved credit were run with `dv/mutants/run.sh`, the script of `make mutants`: M39 to M42 killed by `mc_alloc.eligibility.1`, M43 waived with its reason. The other 25 live rows have not been run on this tree, and M09 left the table with its text (see known issues) | `make mutants` |
+| Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 33 rows: 29 killed, 2 proved equivalent by eqy (M11, M28), 2 waived (M09, M43, see known issues), in the two-core run of commit 1c862f9 | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
 | Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met by all six blocks, each laid out from a commit with this tree's synthesized RTL of that block (table below) | `make pnr` |
@@ -225,13 +225,8 @@ took about 1 hour 40 minutes each on two threads of the 8-core machine, half
 an hour of it to the end of global routing, while bench builds and CI runs
 kept the machine at a load average of 12 to 20.
 
-The coverage figures come from the coverage data of the `make coverage` run
-inside the two-core `.ci/run` of commit 5250141, which has the RTL of this
-tree, merged by `dv/coverage/report.sh` with the data of
-`router.vc2_reserve_cases`, which was added after that commit and run alone
-with the arguments of `make test`. Without it that run hit 130 of 134 cover
-points, the four missed ones being those of the reserved credit that the new
-test reaches.
+The coverage figures come from the `make coverage` run inside a `make ci` of
+commit 38b8716, which has the RTL and tests of this tree, held to six cores.
 
 The synthesis figures have ideal clocks and no wire load. The line and branch
 figures count Verilator's points (a line point is a block of statements, a

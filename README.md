@@ -8,8 +8,8 @@ of a timestep have arrived. One instance sits in every tile, and the same
 netlist serves every position of tori from 1x1 to 256x256.
 
 This is version 1.1 of the router, a pre-release. A release passes `make pnr`
-and has no liveness weakness open, and this version still has both open (see
-known issues).
+and has no liveness weakness open. Every block of this version passes `make
+pnr`, but the waits of VC2 flits have no bound yet (see known issues).
 Its `ID` register reads `0x46410181`.
 
 ```

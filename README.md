@@ -358,8 +358,9 @@ the suite, and `make ci` lists it without counting it.
   return credits after 6 cycles and the torus links are two cycles long each
   way. Both tests give every checked VC a spike stream that the routing rules
   let reach it (for example VC1 of a y output takes only VC1 spikes going
-  straight, and VC0 after a dateline input only the tile's own core). On seed
-  1 the router bench had 5,802 loaded cycles and 384 handoffs under load,
+  straight, and VC0 after a dateline input only the tile's own core). On the
+  tree before the least-recently-used allocator, with seed 1, the router bench
+  had 5,802 loaded cycles and 384 handoffs under load,
   with every checked VC at 66.3% to 66.7% against a ceiling of 66.7%. The
   west output carries no VC2 flits in a ring of 2 and is left out. The torus
   bench had 3,261 and 3,271 loaded cycles with 304 and 324 handoffs under load
@@ -518,8 +519,9 @@ the suite, and `make ci` lists it without counting it.
   for M08 and M14, but a router bench built with it failed
   `router.vc2_mark_handback` and a management bench failed `mgmt.remote_rw`
   and `mgmt.vc2_one_credit`, for a reason not found.
-- `torus.reset_in_flight_vc2` and `torus.reset_in_flight_vc2_ring2` take 264 s
-  of CPU time each on the loaded machine, above the aim of about two minutes
+- `torus.reset_in_flight_vc2` and `torus.reset_in_flight_vc2_ring2` took 180
+  to 250 s and 98 to 164 s of CPU time in the runs on commits 9746f38 and
+  94f9f16 on the loaded machine, above the aim of about two minutes
   per test. Their cycles go to the search for the reset cycle, to the wait
   after the reset for the remote reads lost in the victim, which end only by
   the 4,000-cycle remote timeout, and to the ring spikes after the rejoin,

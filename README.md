@@ -103,7 +103,10 @@ the cover point `c_reset_ejection`, both fixed since. The other six cores were
 busy all the while with a second CI run, layouts and bench builds. The
 half-hour aim on eight cores has not been measured on a quiet machine. A
 `.ci/run` of the same commit held to six cores beside it took 62 minutes
-(3,746 s) at a load average of 12 to 20.
+(3,746 s) at a load average of 12 to 20. After the two fixes, `make ci` of
+commit 38b8716, which has the code of this tree, held to six cores and
+reusing that run's build folder and compiler cache, ended with
+`130 passed, 0 failed` in 25 minutes (1,492 s).
 
 The tests that take too long for every landing are kept in
 `dv/tests-long.list`, which `make test-long` runs on the same benches outside

@@ -203,16 +203,22 @@ PNR_BLOCKS ?= fa_flush_unit fa_mgmt fa_input_slice fa_input_slice_local fa_outpu
               fa_local_slice
 PNR_CORES  ?= 2
 .PHONY: pnr pnr-check pnr-budgets
+# Each block starts from an empty folder, so that the check reads only reports
+# of this run, and a failed flow fails the target after the check has run.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@for block in $(or $(BLOCK),$(PNR_BLOCKS)); do \
+	@status=0; \
+	 for block in $(or $(BLOCK),$(PNR_BLOCKS)); do \
+	   rm -rf $(BUILD)/pnr/$$block; \
 	   mkdir -p $(BUILD)/pnr/$$block; \
 	   echo "layout $$block"; \
 	   $(MAKE) -C $(BUILD)/pnr/$$block -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
 	     WORK_HOME=$(abspath $(BUILD)/pnr/$$block) BLOCK=$$block NUM_CORES=$(PNR_CORES) \
-	     > $(BUILD)/pnr/$$block/flow.log 2>&1 || echo "FAIL flow $$block, see $(BUILD)/pnr/$$block/flow.log"; \
-	 done
-	@$(MAKE) --no-print-directory pnr-check
+	     > $(BUILD)/pnr/$$block/flow.log 2>&1 \
+	     || { echo "FAIL flow $$block, see $(BUILD)/pnr/$$block/flow.log"; status=1; }; \
+	 done; \
+	 $(MAKE) --no-print-directory pnr-check || status=1; \
+	 exit $$status
 
 pnr-check:
 	@syn/pnr/check_pnr.sh $(BUILD)/pnr $(or $(BLOCK),$(PNR_BLOCKS))

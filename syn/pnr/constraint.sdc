@@ -105,11 +105,17 @@ set budget(fa_output_slice,out) {
 # which only copy 0 returns, and a few unused interface wires)
 set t_default 1250
 
-# Router pins: the router's own port delays, against the router clock pin
+# Router pins: the router's own port delays, against the router clock pin.
+# Both ends of a link are this router, so the minimum output delay holds the
+# sender to what the receiver assumes. An input may change 50 ps after the edge
+# at the receiver's clock pin, the clock pins of two neighbouring tiles may be
+# up to 25 ps apart, so an output must not change before 75 ps after the edge
+# at the sender's own clock pin. The same pair applies to the core and APB pins.
+set tile_skew 25
 set pin_in_max 500
 set pin_in_min 50
 set pin_out_max 500
-set pin_out_min 50
+set pin_out_min [expr {-($pin_in_min + $tile_skew)}]
 
 # Clock insertion delay at a block boundary. We assume that the router's clock
 # tree reaches the registers of every block with the same insertion delay, at
@@ -125,11 +131,13 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 }
 set reference [get_pins [lindex [lsort $clock_pins] 0]]
 
-# Minimum delays: a neighbouring register launches no earlier than its clock to
-# output time at the fast corner (15 ps) after the reference, and captures no
-# earlier than the reference.
+# Minimum delays: a block input may change 15 ps after the reference (a
+# neighbouring register's clock to output time at the fast corner), and every
+# block output is checked to change no earlier than that, so that the driver
+# keeps what the receiver assumes. The hold uncertainty (10 ps) on top of the
+# driver's check covers the skew between the references of two blocks.
 set in_min 15
-set out_min 0
+set out_min [expr {-$in_min}]
 
 proc boundary {direction name} {
   set key $::block,$direction

@@ -209,12 +209,13 @@ proportion (rate is about credits / round trip).
 A credit that would raise a counter above the initial credits is ignored and
 counted (``CREDIT_OVERFLOW``).
 
-Every router output changes between 75 ps and 500 ps after the rising edge at
-the router's clock pin, and every input must be stable from 500 ps after that
-edge until 50 ps after the next one, at both corners. A link therefore needs
-the clock pins of the two tiles it joins to be at most 25 ps apart. The local
-port and the APB port keep the same times toward the core and the APB
-requester.
+Times at the pins are taken from the rising edge at the router's clock pin,
+at both corners. Every input must be stable from 500 ps after the edge until
+50 ps after the next edge. Every link output changes no earlier than 75 ps and
+is stable by 475 ps after the edge, so a link works when the clock pins of the
+two tiles it joins are at most 25 ps apart. The outputs of the local port and
+the APB port change no earlier than 75 ps after the edge and are stable 500 ps
+before the next edge.
 
 Flits that a receiver takes into a slot always return their credit, also when
 they are dropped later at the route stage. Flits that take no slot return no

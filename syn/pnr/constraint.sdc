@@ -21,8 +21,8 @@ set hold_uncertainty 10
 # less the uncertainty, while the router's input and output delays at its pins
 # stay as they are. An input takes the later of its own time and its driver's.
 # The east input slice and the east output slice take the worst time over the
-# four torus instances they stand for. A port marked "pin" reaches a router pin
-# and keeps the router's own constraints there.
+# four torus instances they stand for. A port marked "link" or "pin" reaches a
+# router pin and keeps the router's own constraints there.
 #
 # One time was moved by hand afterwards: flush_src_pend_spike of both input
 # slices was raised from 440 (east) and 450 (local) to 460, the flush unit's own
@@ -38,8 +38,8 @@ set budget(fa_flush_unit,out) {
    err 1770  tok_parity 1270  tok_valid 810  tok_vc1 1750
 }
 set budget(fa_input_slice,in) {
-   cfg 240  ej_room 390  grant_grant 1430  grant_mark 2230  link_flit pin
-   link_valid pin  link_vc pin  mq_room 390  out_cred_avail 430
+   cfg 240  ej_room 390  grant_grant 1430  grant_mark 2230  link_flit link
+   link_valid link  link_vc link  mq_room 390  out_cred_avail 430
    out_cred_nonmark 810  rst_n pin  table_port_req_be 1520
    table_port_req_data 1520  table_port_req_valid 940  table_port_req_word 1290
    table_port_req_write 1660
@@ -47,7 +47,7 @@ set budget(fa_input_slice,in) {
 set budget(fa_input_slice,out) {
    err_port 530  err_route 1320  flush_src_empty 800  flush_src_pend_spike 460
    flush_src_tok_parity 400  flush_src_tok_valid 430  flush_src_tok_vc1 400
-   link_bubble pin  link_credit pin  nom_branch 210  nom_flit 670  nom_pool 230
+   link_bubble link  link_credit link  nom_branch 210  nom_flit 670  nom_pool 230
    nom_resp 210  nom_slot 270  nom_held 650  nom_valid 600  nom_vc 270
    nom_vc2_wait 1510  table_port_req_ready 890  table_port_rsp_data 1140
    table_port_rsp_valid 580
@@ -90,15 +90,15 @@ set budget(fa_mgmt,out) {
    table_port_req_write 1660
 }
 set budget(fa_output_slice,in) {
-   cfg 270  link_bubble pin  link_credit pin  link_mark_req pin  nom_branch 240
+   cfg 270  link_bubble link  link_credit link  link_mark_req link  nom_branch 240
    nom_flit 1400  nom_slot 300  nom_held 730  nom_valid 660  nom_vc 290
    nom_vc2_wait 1690  rst_n pin  tok_parity 1470  tok_valid 820  tok_vc1 1750
-   up_mark_ack pin
+   up_mark_ack link
 }
 set budget(fa_output_slice,out) {
-   err 1470  grant_grant 1350  grant_mark 2210  link_flit pin  link_mark_ack pin
-   link_valid pin  link_vc pin  out_cred_avail 370  out_cred_nonmark 720
-   up_mark_req pin
+   err 1470  grant_grant 1350  grant_mark 2210  link_flit link  link_mark_ack link
+   link_valid link  link_vc link  out_cred_avail 370  out_cred_nonmark 720
+   up_mark_req link
 }
 
 # Ports with no timed path in the router (the local input's table read data,
@@ -106,16 +106,18 @@ set budget(fa_output_slice,out) {
 set t_default 1250
 
 # Router pins: the router's own port delays, against the router clock pin.
-# Both ends of a link are this router, so the minimum output delay holds the
-# sender to what the receiver assumes. An input may change 50 ps after the edge
-# at the receiver's clock pin, the clock pins of two neighbouring tiles may be
-# up to 25 ps apart, so an output must not change before 75 ps after the edge
-# at the sender's own clock pin. The same pair applies to the core and APB pins.
+# An input may arrive until 500 ps after the edge and change 50 ps after it.
+# The clock pins of two neighbouring tiles may be up to 25 ps apart. Both ends
+# of a torus link ("link") are this router, so its outputs are held to what the
+# receiver assumes: valid by 475 ps and unchanged until 75 ps after the edge at
+# the sender's own clock pin. The core and APB pins ("pin") give the core and
+# the APB requester 500 ps before the edge, and keep the same minimum.
 set tile_skew 25
 set pin_in_max 500
 set pin_in_min 50
 set pin_out_max 500
 set pin_out_min [expr {-($pin_in_min + $tile_skew)}]
+set link_out_max [expr {$clk_period - ($pin_in_max - $tile_skew)}]
 
 # Clock insertion delay at a block boundary. We assume that the router's clock
 # tree reaches the registers of every block with the same insertion delay, at
@@ -157,7 +159,7 @@ foreach port [all_inputs] {
     continue
   }
   set time [boundary in $name]
-  if {$time eq "pin"} {
+  if {$time in {pin link}} {
     set_input_delay -max $pin_in_max -clock $clk_name $port
     set_input_delay -min $pin_in_min -clock $clk_name $port
   } else {
@@ -169,7 +171,10 @@ foreach port [all_inputs] {
 foreach port [all_outputs] {
   set name [regsub {\[[0-9]+\]$} [get_name $port] ""]
   set time [boundary out $name]
-  if {$time eq "pin"} {
+  if {$time eq "link"} {
+    set_output_delay -max $link_out_max -clock $clk_name $port
+    set_output_delay -min $pin_out_min -clock $clk_name $port
+  } elseif {$time eq "pin"} {
     set_output_delay -max $pin_out_max -clock $clk_name $port
     set_output_delay -min $pin_out_min -clock $clk_name $port
   } else {

@@ -143,7 +143,7 @@ type code.
      - Timestep parity
    * - 59:48
      - tree
-     - Route table index (spike only, zero in a token)
+     - Route table index (spike only)
    * - 47:40
      - src_x
      - Source x, written by the router at injection
@@ -156,6 +156,8 @@ type code.
    * - 15:0
      - payload
      - Graded payload, carried unchanged
+
+A token sent by a router carries 0 in every field but type and parity.
 
 .. list-table:: Management write, read and response
    :header-rows: 1
@@ -533,8 +535,9 @@ of the ring sends a flit straight on, the flit therefore circles that ring for
 ever. For example, if every tile of a row of 4 holds a width of 8, a flit for
 x = 4 goes east at every tile, with dx of 4, 3, 2 and 1 and then 4 again after
 the wrap. Each such flit holds a VC2 slot of the ring, and enough of them fill
-every VC2 slot of the ring except the bubble, after which no management flit
-can enter it. The stop spreads to tiles whose registers are correct. A flit
+every VC2 slot of the ring except the bubble, or every slot when no tile of the
+ring holds the dateline (as in this example). No management flit can then
+enter the ring. The stop spreads to tiles whose registers are correct. A flit
 that waits to turn from an x ring into a full y ring holds the head of its
 input's VC2, so the x ring behind it stops as well, and remote access stops
 between every pair of tiles whose path uses one of these rings. Circling flits
@@ -983,11 +986,11 @@ Register map
      - ``REMOTE_STATUS``
      - RO
      - [0] busy, [1] done, [2] error, [3] timeout, [7:4] tags held by timed-out
-       reads
+       reads. Reset 0
    * - 0x00D
      - ``REMOTE_RDATA``
      - RO
-     - Data of the last completed read
+     - Data of the last completed read. Reset 0
    * - 0x00E
      - ``REMOTE_TIMEOUT``
      - RW
@@ -995,16 +998,19 @@ Register map
    * - 0x010
      - ``ERR_STATUS``
      - RW1C
-     - One sticky bit per error class. Writing 1 clears a bit
+     - One sticky bit per error class. Writing 1 clears a bit. Reset 0
    * - 0x020 + n
      - ``ERR_COUNT``\ n
      - RO, write clears
-     - [15:0] saturating count of error class n. Any write clears it
+     - [15:0] saturating count of error class n. Any write clears it. Reset 0
    * - 0x400 to 0x7FF
      - ``TABLE``
      - RW
      - Route table window. Word w holds entries 4w to 4w+3, entry 4w+k in
-       byte k, mask in bits 4:0 of the byte. Bits 7:5 read as 0
+       byte k, mask in bits 4:0 of the byte
+
+Bits that the map does not name read as 0 and ignore writes, except that bit 7
+of a table byte selects the entry in a remote write (see Route table writes).
 
 The locks are:
 
@@ -1035,9 +1041,10 @@ remote write carries no strobes, so it writes each entry whose byte has bit 7
 set, and leaves the others unchanged. A remote writer can therefore change one
 entry of a word without reading the word first. Every write is atomic per
 entry: a spike sees an entry wholly before or wholly after the write. A spike
-routed before the write takes effect uses the old entry, and one routed after
-uses the new entry. The order between a table write and spikes that arrive
-within three cycles of the write's completion is free.
+uses the entry as it is when the spike is routed. Because spikes wait for
+routing behind the earlier flits of their input, a spike that arrives before a
+write's completion may see the old or the new entry. One that arrives more than
+three cycles after the completion sees the new entry.
 
 Remote access
 ~~~~~~~~~~~~~
@@ -1176,7 +1183,10 @@ count separately.
    * - 6
      - ``UNDELIVERABLE``
      - A management flit to a destination outside the torus or through a
-       disabled port is dropped
+       disabled port is dropped. A management flit that waits in an input when
+       the port of its next hop is disabled is counted under
+       ``DISABLED_BRANCH`` if it was routed before the disable and here if it
+       is routed while the port is disabled, never under both
    * - 7
      - ``CREDIT_OVERFLOW``
      - A credit that would exceed the initial credits is ignored
@@ -1195,6 +1205,11 @@ count separately.
    * - 12
      - ``REMOTE_REJECT``
      - A remote write that APB would refuse has no effect
+
+A flit at a disabled port is counted as ``DEAD_CHANNEL`` alone, whatever its VC
+or type, and so is a flit that takes a VC0 slot of a dateline input, whatever
+its type. A flit on VC0 of a dateline input that finds no free slot is counted
+as ``SLOT_OVERFLOW``.
 
 Reset and configuration
 -----------------------
@@ -1289,8 +1304,9 @@ could leave a ring without any mark. The procedure is:
    disables its ports in those rings. Flits held in the inputs of those ports
    are discarded, flits arriving at them are dropped (``DEAD_CHANNEL``), and
    flits in other inputs that wait for those outputs are removed
-   (``DISABLED_BRANCH``). The ports stay disabled longer than the delay of
-   their links.
+   (``DISABLED_BRANCH``, or ``UNDELIVERABLE`` for a management flit routed
+   after the disable). The ports stay disabled longer than the delay of their
+   links.
 #. Software writes the corrected ``POSITION`` and ``SIZE``. Every torus port of
    a tile being corrected is disabled, so lock A allows the writes.
 #. The ports are enabled again on both sides of every link. The dateline

@@ -88,12 +88,15 @@ are ``bench.test`` as listed in ``dv/tests.list``.
        ``make synth``, so requests are not registered ahead.
      - ``make synth``, ``router.saturation``
    * - R9
-     - Uniform random destinations cap east and west at about 45 to 50% busy
-       because only the opposite port and the local input reach them.
+     - Uniform random destinations among the legal outputs leave east and west
+       short of the 70% target, because only the opposite input and the local
+       input reach them.
      - Missed target as written
-     - The saturation traffic is weighted so that every output gets the same
-       offered load.
-     - ``router.saturation``
+     - None in the design. The miss is a known issue for the customer to
+       settle. The allocator was sized under a weighted load that offers every
+       output one flit per cycle.
+     - ``router.saturation_uniform`` (the target's load, fails on east and
+       west and is listed as known), ``router.saturation`` (weighted load)
    * - S1
      - With one initial credit, the tile whose output holds a ring's critical
        bubble can never send a VC2 flit into that ring while the ring is idle.

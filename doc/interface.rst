@@ -554,11 +554,24 @@ spike leaves in the same cycle.
 Throughput
 ----------
 
-Under the saturation load of the router testbench (``router.saturation``)
+With all five inputs saturated by uniform random single-destination spikes,
 every output must be busy in at least 70% of the cycles. In that load every
-input is offered a single-destination spike in every cycle in which it holds a
-credit, the peers return each credit 3 cycles after its flit, and the core
-takes an ejected spike in every cycle.
+torus input is offered a spike on VC0 and on VC1 in every cycle in which it
+holds a credit, and the core offers a spike in every cycle. Each spike goes to
+one output drawn uniformly among those that its input may reach by the turn
+rules. The peers return each credit 3 cycles after its flit, and the core
+takes an ejected spike in every cycle. The east and west inputs thus send a
+quarter of their spikes to each of the straight output, north, south and
+local, the north and south inputs half straight on and half to local, and the
+local input a fifth to each output. ``router.saturation_uniform`` measures
+this at tile (1,1) of a 4x4 torus, where no link is a dateline, over 2,500
+cycles after 500 cycles of warm-up.
+
+The weighted saturation load of ``router.saturation`` is the same except for
+the destinations, which offer every output exactly one flit per cycle. The
+east and west inputs send to the straight output, north and south in the
+ratio 2:1:1, the north and south inputs straight on or to local in equal
+shares, and the local input to east and west in equal shares.
 
 The two-stage allocator, with an input stage in cycle 1 and an output stage in
 cycle 2, was sized with a cycle model of the hop before its RTL was written
@@ -566,7 +579,7 @@ cycle 2, was sized with a cycle model of the hop before its RTL was written
 together with those of its branches that have room by the registered credit
 counters. In the output stage each output grants one nomination after checking
 the credit of the branch's VC as it is now. The outcome of a nomination is
-known one cycle later. The model runs the saturation load with 500 cycles of
+known one cycle later. The model runs the weighted load with 500 cycles of
 warm-up and 2,500 measured cycles, and busy is the share of measured cycles in
 which an output sends a flit. We take one nomination per input only if every
 output reaches 75% on all three seeds. Otherwise each input's slots are split

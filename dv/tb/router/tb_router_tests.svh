@@ -389,6 +389,86 @@ task automatic test_saturation();
   if (low) fail("saturation", "an output is below 70% busy");
 endtask
 
+// The throughput target's own load: all five inputs saturated, each spike to
+// one output drawn uniformly among those its input may reach
+task automatic test_saturation_uniform();
+  int routes[5][5] = '{
+      '{West, North, South, Local, -1},
+      '{East, North, South, Local, -1},
+      '{South, Local, -1, -1, -1},
+      '{North, Local, -1, -1, -1},
+      '{East, West, North, South, Local}
+  };
+  int legal[5] = '{4, 4, 2, 2, 5};
+  int warmup = 500;
+  int window = 2500;
+  int step = step_now;
+  longint sent_in_window[4][2];
+  longint injected_in_window;
+  longint fewest_left;
+  string low = "";
+
+  // An input takes at most one spike per cycle, so queues of this length
+  // cannot run dry before the window ends
+  int per_queue = warmup + window;
+
+  reset_plan();
+  for (int out = 0; out < 5; out++) set_entry(60 + out, 1 << out);
+  configure(4, 4, 1, 1, 'hF);
+  for (int p = 0; p < 4; p++) set_credit_delay(p, 3, 3);
+  core.ready_percent = 100;
+  core.max_gap = 0;
+
+  for (int p = 0; p < 4; p++)
+    for (int vc = 0; vc < 2; vc++)
+      for (int i = 0; i < per_queue; i++)
+        void'(peer_spike(p, vc, step, 60 + routes[p][$urandom % legal[p]]));
+  for (int i = 0; i < per_queue; i++)
+    void'(core_spike(step, 60 + routes[Local][$urandom % legal[Local]]));
+
+  fork
+    run_steps(step, 1);
+    begin
+      repeat (warmup) @(posedge clk);
+      measuring = 1;
+      repeat (window) @(posedge clk);
+      measuring = 0;
+      for (int p = 0; p < 4; p++)
+        for (int vc = 0; vc < 2; vc++) `GET_PEER(p, sent_in_window[p][vc], sent[vc])
+      injected_in_window = core.injected;
+    end
+  join
+  step_now++;
+
+  $display("Uniform load over %0d cycles after %0d cycles of warm-up (output target 70%%)",
+           measured_cycles, warmup);
+  $display("%-6s %8s %8s", "port", "output", "input");
+  for (int out = 0; out < 5; out++) begin
+    real busy = 100.0 * real'(busy_cycles[out]) / real'(measured_cycles);
+    real taken = 100.0 * real'(taken_cycles[out]) / real'(measured_cycles);
+    $display("%-6s %7.1f%% %7.1f%%", port_name(out), busy, taken);
+    if (busy < 70.0) low = {low, $sformatf(" %s %0.1f%%", port_name(out), busy)};
+  end
+
+  // The load itself: every queue still held spikes when the window closed
+  fewest_left = per_queue - injected_in_window;
+  for (int p = 0; p < 4; p++)
+    for (int vc = 0; vc < 2; vc++) begin
+      if (per_queue - sent_in_window[p][vc] < fewest_left)
+        fewest_left = per_queue - sent_in_window[p][vc];
+      if (sent_in_window[p][vc] >= per_queue)
+        fail("load", $sformatf("%s VC%0d ran out of spikes in the window", port_name(p), vc));
+    end
+  $display("core offered a spike in %0d of %0d cycles, fewest spikes left in a queue %0d",
+           offered_cycles, measured_cycles, fewest_left);
+  if (injected_in_window >= per_queue || offered_cycles != measured_cycles)
+    fail("load", $sformatf("core offered a spike in %0d of %0d cycles", offered_cycles,
+                           measured_cycles));
+
+  final_checks();
+  if (low != "") fail("throughput", {"below 70% busy:", low});
+endtask
+
 // Steps that carry only tokens
 task automatic test_step_no_spikes();
   reset_plan();
@@ -1228,6 +1308,7 @@ task automatic run_test(string name);
     "mixed_vc_zero_credit": test_mixed_vc_zero_credit();
     "token_follows_spike": test_token_follows_spike();
     "saturation": test_saturation();
+    "saturation_uniform": test_saturation_uniform();
     "step_no_spikes": test_step_no_spikes();
     "random_traffic": test_random_traffic();
     "apb_registers": test_apb_registers();

@@ -151,7 +151,7 @@ generated C++ went from 85.6 MB to 58.7 MB.
 | `make formal` | SymbiYosys proofs on the reduced three-port router, one line per property, and the harness's reachability covers |
 | `make mutants` | Each row of the mutation table on its own copy of the tree, against its test or eqy proof. A row's bench is rebuilt from the objects of the test bench, recompiling only the generated files that its fault changes |
 | `make model` | Murphi models (outside CI, installs rumur) |
-| `make alloc-model` | Cycle model of the two-stage allocator under the saturation load, seeds 1 to 3 (outside CI) |
+| `make alloc-model` | Cycle model of the two-stage allocator under the weighted saturation load, seeds 1 to 3 (outside CI) |
 | `make synth` | Stock OpenROAD flow synthesis of the flat router and slow-corner timing (outside CI) |
 | `make synth-slices` | The same synthesis with the slice hierarchy kept, and the critical path of each pipeline cycle (outside CI) |
 | `make pnr` | Layout of each block at full size with the stock OpenROAD flow at both corners, then `make pnr-check` (`BLOCK=<name>` for one block) (outside CI) |
@@ -188,7 +188,8 @@ by the make target named beside it.
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Hop latency, idle router, every input to every output, every multicast branch | 3 cycles | 3 cycles for every pair, local to local included | `make test` (`router.latency`) |
-| Output busy under saturation, weighted single-destination traffic | at least 70% on every output | east 84.6%, west 84.3%, north 88.8%, south 89.8%, local 96.7% (seed 1). Lowest output 82.8% (west) with seed 2 and 80.9% (west) with seed 3 | `make test` (`router.saturation` seeds 1, 2 and 3) |
+| Output busy with all five inputs saturated by uniform random single-destination spikes, each to an output its input may reach | at least 70% on every output | not met (see known issues). East 36.8%, west 34.5%, north 75.1%, south 78.7%, local 100.0% (seed 1). With seed 2 east 37.0% and west 38.2%, with seed 3 east 35.3% and west 38.1%, and north, south and local at 77.4% or more with both | `make test` (`router.saturation_uniform` seeds 1, 2 and 3, listed as known) |
+| Output busy under the weighted saturation load, which offers every output one flit per cycle and is not the load of the target above | none in the requirements, 70% on every output in the test | east 84.6%, west 84.3%, north 88.8%, south 89.8%, local 96.7% (seed 1). Lowest output 82.8% (west) with seed 2 and 80.9% (west) with seed 3 | `make test` (`router.saturation` seeds 1, 2 and 3) |
 | Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | 46 cycles against a bound of 50 (longest path 14 links) | `make test` (`torus.release_latency`) |
 | Clock, ASAP7 slow corner, flat synthesis | 400 MHz (2.5 ns), no negative slack | worst setup slack +475.2 ps (APB address to `pslverr`), no negative slack, 88,243 cells, 30,667 um2, on the RTL of this tree | `make synth` |
 | Clock, ASAP7 slow corner, synthesis with the slice hierarchy kept | at least +250 ps worst setup slack | not met. +172.8 ps (see known issues) | `make synth-slices` |
@@ -236,7 +237,7 @@ figures count Verilator's points (a line point is a block of statements, a
 branch point one arm of a condition). The cycle model of the allocator
 (`make alloc-model`) fixed the allocator's form before its RTL was written.
 With the shipped rules and two slot memory banks per input it keeps every
-output at least 83.2% busy under the saturation load on seeds 1 to 3, while one
+output at least 83.2% busy under the weighted load on seeds 1 to 3, while one
 nomination per input with the rules of design review P6 and P7 leaves the
 lowest output at 65.4% to 67.3%. Its figures are in "Throughput" of the specification. `make model` checks the flush protocol
 models, the flush pipeline model and the VC2 flow-control model, each with
@@ -263,6 +264,16 @@ the suite, and `make ci` lists it without counting it.
   that tree. The reserved credit (design review P14) removed the hint and that
   path, and the slice synthesis has not been run again since. The flat
   synthesis of this tree meets 2.5 ns with margin (table above).
+- The throughput target is not met on its own load. With uniform random
+  single-destination spikes at every input (see "Throughput" in the
+  specification), `router.saturation_uniform` keeps east at 35.3% to 37.0%
+  and west at 34.5% to 38.2% busy on seeds 1 to 3, against 70%. The turn rules
+  let only the west and local inputs reach the east output, with a quarter of
+  the west input's spikes and a fifth of the core's, so east is offered at
+  most 0.45 flits per cycle, and west likewise. No allocator can meet the
+  target with these turn rules. The test fails on that check alone and is
+  listed as known. Whether the target or the turn rules change is for the
+  customer to settle.
 - VC2 waits have no bound (architecture, "Progress bound", and design review
   P15). The bound of the architecture covers spike branches only (N = 31,755
   cycles with room at a shipped torus output and 30,781 at the local output,

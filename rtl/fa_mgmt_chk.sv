@@ -105,7 +105,8 @@ module fa_mgmt_chk
   a_table_waits :
   assert property (@(posedge clk) disable iff (!rst_n) first_access && paddr_table |-> !pready);
 
-  // APB requester must hold its access until pready
+  // APB requester must hold its access until pready. pwdata carries no
+  // meaning in a read, so it is held in writes only.
   a_requester_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
       psel && penable && !pready |=>
@@ -114,10 +115,10 @@ module fa_mgmt_chk
   ) && $stable(
       paddr
   ) && $stable(
-      pwdata
-  ) && $stable(
       pstrb
-  ));
+  ) && (!pwrite || $stable(
+      pwdata
+  )));
 
   // Configuration
   a_cfg_written :

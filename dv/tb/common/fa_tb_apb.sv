@@ -20,6 +20,8 @@ module fa_tb_apb #(
 
   import fa_tb_pkg::*;
 
+  localparam logic [31:0] ReadDataStep = 32'h9E37_79B9;
+
   bit busy = 0;
   int last_wait_cycles = 0;
 
@@ -55,12 +57,15 @@ module fa_tb_apb #(
     pprot <= 3'($urandom);
     @(posedge clk);
 
-    // Access, held until pready
+    // Access, held until pready. In a read pwdata carries no meaning, so it
+    // changes in every cycle to catch a completer or checker that samples it.
     penable <= 1;
+    if (!write_access) pwdata <= pwdata + ReadDataStep;
     forever begin
       @(posedge clk);
       if (pready) break;
       waited++;
+      if (!write_access) pwdata <= pwdata + ReadDataStep;
       if (waited > WaitLimit) begin
         fail(Name, $sformatf("pready stayed low for %0d cycles at address 0x%04h", waited, addr));
         break;

@@ -669,6 +669,71 @@ task automatic test_apb_registers();
   write_expect(RegErrStatus, 'h1FFF, 'hF, 0, "ERR_STATUS clear");
 endtask
 
+// Reads of table words and registers while the driver changes pwdata in
+// every cycle of each read, which APB4 allows
+task automatic test_apb_read_pwdata();
+  logic [31:0] table_value[int];
+  logic [31:0] remote_wdata = $urandom;
+  int words[$] = '{RegTable + 3, RegTable, RegTable + 'h3FF};
+  longint waits_changed = 0;
+  longint waits_held = 0;
+  bit watching = 1;
+
+  // Table words with every strobe set
+  while (words.size() < 16) words.push_back(RegTable + $urandom % 1024);
+  foreach (words[i]) begin
+    logic [31:0] value = $urandom;
+    write_expect(words[i], value, 'hF, 0, $sformatf("table word 0x%03h", words[i]));
+    table_value[words[i]] = value & 32'h1F1F_1F1F;
+  end
+
+  // Registers
+  write_expect(RegPosition, 'h0201, 'hF, 0, "POSITION");
+  write_expect(RegSize, 'h0303, 'hF, 0, "SIZE");
+  write_expect(RegCredits, 'h5678, 'hF, 0, "CREDITS");
+  write_expect(RegRemoteWdata, remote_wdata, 'hF, 0, "REMOTE_WDATA");
+
+  fork
+    begin
+      foreach (table_value[word]) begin
+        check_word(word, table_value[word], '1, $sformatf("table word 0x%03h", word));
+        if (apb.last_wait_cycles < 2)
+          fail("apb", $sformatf("read of table word 0x%03h took %0d wait states", word,
+                                apb.last_wait_cycles));
+      end
+      check_word(RegId, IdValue, '1, "ID");
+      check_word(RegPosition, 'h0201, 'hFFFF, "POSITION");
+      check_word(RegSize, 'h0303, 'hFFFF, "SIZE");
+      check_word(RegCredits, 'h5678, 'hFFFF, "CREDITS");
+      check_word(RegRemoteWdata, remote_wdata, '1, "REMOTE_WDATA");
+      check_word(RegRemoteTimeout, 'h010000, 'hFF_FFFF, "REMOTE_TIMEOUT reset");
+      check_word(RegErrStatus, 0, 'h1FFF, "ERR_STATUS");
+      watching = 0;
+    end
+
+    // Every wait state of a read is followed by a new pwdata
+    begin
+      logic [31:0] last_pwdata = 0;
+      bit was_waiting = 0;
+      while (watching) begin
+        @(negedge clk);
+        if (was_waiting) begin
+          if (pwdata != last_pwdata) waits_changed++;
+          else waits_held++;
+        end
+        was_waiting = psel && penable && !pwrite && !pready;
+        last_pwdata = pwdata;
+      end
+    end
+  join
+
+  $display("%0d table words and 7 registers read, %0d read wait states, pwdata new after %0d",
+           table_value.size(), waits_changed + waits_held, waits_changed);
+  if (waits_held != 0 || waits_changed < 2 * table_value.size())
+    fail("apb_read_pwdata", $sformatf("pwdata held after %0d read wait states, new after %0d",
+                                      waits_held, waits_changed));
+endtask
+
 // Every error class provoked at the ports, with counters and sticky bits
 task automatic test_errors();
   int step = step_now;
@@ -1312,6 +1377,7 @@ task automatic run_test(string name);
     "step_no_spikes": test_step_no_spikes();
     "random_traffic": test_random_traffic();
     "apb_registers": test_apb_registers();
+    "apb_read_pwdata": test_apb_read_pwdata();
     "errors": test_errors();
     "reset_mid_traffic": test_reset_mid_traffic();
     "reset_busy_outputs": test_reset_busy_outputs();

@@ -176,7 +176,16 @@ router synthesized with the slice hierarchy kept (`make pnr-budgets` on the
 for setup, 10 ps for hold) and takes every block port delay from the clock
 arrival at a register of the block, so that the same clock insertion delay is
 assumed at every block. Each port has a minimum and a maximum delay, the link
-pins included. The router's top-level assembly, which places the blocks and
+pins included, and every driver is checked for the times its receiver assumes.
+A block input may change 15 ps after the clock, so every block output is held
+for 15 ps, with the 10 ps hold uncertainty on top for the skew between blocks.
+A router input may change 50 ps after the edge at the router's clock pin and
+arrive until 500 ps after it. Both ends of a torus link are this router, and
+the clock pins of neighbouring tiles may be up to 25 ps apart, so a link output
+is checked to change no earlier than 75 ps and to be stable by 475 ps after
+the edge (interface specification, "Torus links"). `make pnr` lays out each
+block from an empty folder and fails if any block's flow fails or any figure
+of `make pnr-check` is missing or out of bounds. The router's top-level assembly, which places the blocks and
 routes between them, is not laid out, because it would take the whole router
 at once.
 
@@ -570,9 +579,9 @@ the suite, and `make ci` lists it without counting it.
   (50 ps for setup, 10 ps for hold). The minimum input delay of 15 ps (a
   neighbour's clock to output time at the fast corner) is assumed, not
   measured.
-- The router pins keep the router's own port delays against the router clock
-  pin (500 ps maximum, 50 ps minimum), which give no credit for the clock tree
-  that launches the neighbour's link register. Hold repair therefore pads
+- The router inputs take a minimum delay of 50 ps against the router clock
+  pin, which gives no credit for the clock tree that launches the neighbour's
+  link register. Hold repair therefore pads
   every link input of an input slice on its way into the slot memory, whose
   hold time is 50 ps, and the east input slice took 1,168 hold buffers at
   clock tree synthesis (`make pnr`).

@@ -507,6 +507,7 @@ module tb_mgmt;
       "remote_table_dateline": env.test_remote_table_dateline();
       "vc2_one_credit": env.test_vc2_one_credit();
       "late_response": env.test_late_response();
+      "late_response_reuse": env.test_late_response_reuse();
       "refused_destination": env.test_refused_destination();
       "errors": env.test_errors();
       "reset_mid_traffic": env.test_reset_mid_traffic();

@@ -710,6 +710,208 @@
   endtask
 
   //--------------------------------------------------------------------------
+  // Late responses of aborted and timed-out reads at one router at (1,1)
+  //--------------------------------------------------------------------------
+
+  localparam int ReuseWord = 'h0AB;
+
+  task automatic reuse_setup();
+    solo_reset();
+    peer_east.arrivals.delete();
+    peer_west.arrivals.delete();
+    solo_write(RegPosition, 32'h0101);
+    solo_write(RegSize, 32'h0303);
+    solo_write(RegCredits, 32'h8888);
+    solo_write(RegPortEnable, 32'h3);
+    peer_east.start(8, 8, 0, 0);
+    peer_west.start(8, 8, 0, 0);
+    solo_write(RegCtrl, 1);
+    solo_write(RegRemoteTimeout, 0);
+  endtask
+
+  // (2,1) is one hop east and (0,1) one hop west, so a request leaves on that
+  // port and its response comes back in on it
+  function automatic int reuse_flits(bit east);
+    return east ? peer_east.arrivals.size() : peer_west.arrivals.size();
+  endfunction
+
+  // The first flit on the link after the seen ones is the request
+  task automatic reuse_request(bit east, int seen, flit_t expected, string what,
+                               output flit_t flit);
+    longint start = cycle;
+    flit_t mask = ftype(expected) == TypeRead ? ~64'h3 : '1;
+    while (reuse_flits(east) == seen && cycle - start < 200) @(posedge clk);
+    flit = '0;
+    if (reuse_flits(east) == seen) begin
+      fail("solo", $sformatf("%s: no request left %s", what, east ? "east" : "west"));
+      return;
+    end
+    flit = east ? peer_east.arrivals[seen].flit : peer_west.arrivals[seen].flit;
+    if ((flit & mask) !== (expected & mask))
+      fail("solo", $sformatf("%s: request 0x%016h, expected 0x%016h", what, flit, expected));
+  endtask
+
+  // Starts a read and returns the tag its request carries
+  task automatic reuse_read(int dest_x, int word, string what, output int tag);
+    flit_t flit;
+    int seen = reuse_flits(dest_x == 2);
+    solo_write(RegRemoteDest, 32'(dest_x) | 32'h100);
+    solo_write(RegRemoteAddr, 32'(word));
+    solo_write(RegRemoteCmd, 32'h2, 4'hF, 0, what);
+    reuse_request(dest_x == 2, seen, make_read(dest_x, 1, word, 1, 1, 0), what, flit);
+    tag = int'(flit[1:0]);
+  endtask
+
+  task automatic reuse_write(logic [31:0] data, string what);
+    flit_t flit;
+    logic [31:0] status;
+    int seen = reuse_flits(1);
+    solo_write(RegRemoteDest, 32'h0102);
+    solo_write(RegRemoteAddr, ReuseWord);
+    solo_write(RegRemoteWdata, data);
+    solo_write(RegRemoteCmd, 32'h1, 4'hF, 0, what);
+    reuse_request(1, seen, make_mgmt(TypeWrite, 2, 1, ReuseWord, 0, data), what, flit);
+    reuse_wait(status);
+    if (status[7:0] !== StatusDone)
+      fail("solo", $sformatf("%s: status 0x%02h, expected 0x02", what, status[7:0]));
+  endtask
+
+  function automatic void reuse_answer(bit east, int tag, int word, logic [31:0] data);
+    flit_t flit = make_mgmt(TypeResponse + tag, 1, 1, word, 0, data);
+    if (east) peer_east.send(2, flit);
+    else peer_west.send(2, flit);
+  endfunction
+
+  task automatic reuse_wait(output logic [31:0] status);
+    longint start = cycle;
+    do solo_read(RegRemoteStatus, status); while (status[0] && cycle - start < 500);
+  endtask
+
+  // Three reads of (0,1), each answered at once, use up the other tags
+  task automatic reuse_other_reads(string what);
+    for (int i = 0; i < 3; i++) begin
+      int tag;
+      logic [31:0] status;
+      logic [31:0] value = 32'h0D20_0000 + 32'(i);
+      reuse_read(0, RegPosition, what, tag);
+      reuse_answer(0, tag, RegPosition, value);
+      reuse_wait(status);
+      if (status[3:0] !== StatusDone)
+        fail("solo", $sformatf("%s: read %0d of (0,1) ends with status 0x%02h", what, i,
+                               status[7:0]));
+      solo_expect(RegRemoteRdata, value, '1, what);
+    end
+  endtask
+
+  // Read "old" of word 0x0AB of (2,1) was abandoned. Software writes the word
+  // and reads it back with a fencing read, and (2,1) answers the old read
+  // (old data) and then the fencing read (new data). The old response arrives
+  // while the fencing read waits and must be dropped as stray.
+  task automatic reuse_fence(int old_tag, logic [31:0] old_data, logic [31:0] new_data,
+                             int strays_before, string what);
+    int tag;
+    logic [31:0] mid_status;
+    logic [31:0] end_status;
+    logic [31:0] rdata;
+    logic [31:0] strays_mid;
+    logic [31:0] strays_end;
+    reuse_write(new_data, what);
+    reuse_read(2, ReuseWord, what, tag);
+    reuse_answer(1, old_tag, ReuseWord, old_data);
+    wait_cycles(40);
+    solo_read(RegRemoteStatus, mid_status);
+    solo_read(RegErrCount + ErrStrayResponse, strays_mid);
+    reuse_answer(1, tag, ReuseWord, new_data);
+    reuse_wait(end_status);
+    solo_read(RegRemoteRdata, rdata);
+    wait_cycles(10);
+    solo_read(RegErrCount + ErrStrayResponse, strays_end);
+    $display("%s: old read tag %0d, fencing read tag %0d, status 0x%02h after the old response and 0x%02h at the end, REMOTE_RDATA 0x%08h, STRAY_RESPONSE %0d then %0d",
+             what, old_tag, tag, mid_status[7:0], end_status[7:0], rdata, strays_mid, strays_end);
+
+    if (rdata !== new_data)
+      fail("solo", $sformatf("%s: fencing read returns 0x%08h, expected 0x%08h", what, rdata,
+                             new_data));
+    if (mid_status[7:0] !== StatusBusy)
+      fail("solo", $sformatf("%s: status 0x%02h after the old read's response, expected 0x01",
+                             what, mid_status[7:0]));
+    if (tag == old_tag)
+      fail("solo", $sformatf("%s: fencing read took tag %0d, still held by the old read", what,
+                             tag));
+    if (strays_mid !== 32'(strays_before + 1) || strays_end !== 32'(strays_before + 1))
+      fail("solo", $sformatf("%s: STRAY_RESPONSE %0d after the old response and %0d at the end, expected %0d",
+                             what, strays_mid, strays_end, strays_before + 1));
+    if (end_status[7:0] !== StatusDone)
+      fail("solo", $sformatf("%s: fencing read ends with status 0x%02h, expected 0x02", what,
+                             end_status[7:0]));
+  endtask
+
+  task automatic test_late_response_reuse();
+    int tag_a;
+    int tag_b;
+    int tag_g;
+    int tag;
+    logic [31:0] status;
+    int expected[NumErrClasses] = '{default: 0};
+    reuse_setup();
+
+    // Read A, aborted while it waits, keeps its tag held
+    reuse_read(2, ReuseWord, "read A", tag_a);
+    solo_expect(RegRemoteStatus, StatusBusy, 32'hFF, "read A in flight");
+    solo_write(RegRemoteCmd, 32'h4, 4'hF, 0, "abort of read A");
+    solo_read(RegRemoteStatus, status);
+    reuse_other_reads("after the abort");
+    reuse_fence(tag_a, 32'h1111_1111, 32'h2222_2222, 0, "aborted read");
+    if (status[7:0] !== 8'(1 << (4 + tag_a)))
+      fail("solo", $sformatf("status 0x%02h after the abort of read A, expected tag %0d held",
+                             status[7:0], tag_a));
+    expected[ErrStrayResponse] = 1;
+
+    // Read B times out. A later abort frees nothing.
+    solo_write(RegRemoteTimeout, 40);
+    reuse_read(2, ReuseWord, "read B", tag_b);
+    reuse_wait(status);
+    if (status[7:0] !== (StatusDone | StatusTimeout | 8'(1 << (4 + tag_b))))
+      fail("solo", $sformatf("read B ends with status 0x%02h, expected a timeout with tag %0d held",
+                             status[7:0], tag_b));
+    solo_write(RegRemoteTimeout, 0);
+    solo_write(RegRemoteCmd, 32'h4, 4'hF, 0, "abort after the timeout");
+    solo_expect(RegRemoteStatus, StatusDone | StatusTimeout | 32'(1 << (4 + tag_b)), 32'hFF,
+                "abort after the timeout");
+    reuse_other_reads("after the timeout");
+    reuse_fence(tag_b, 32'h2222_2222, 32'h3333_3333, 1, "timed-out read");
+    expected[ErrStrayResponse] = 2;
+
+    // Read G to (1,0) is dropped at the disabled south port, so no response
+    // can come, and the free command gives its tag back
+    solo_write(RegRemoteTimeout, 40);
+    solo_write(RegRemoteDest, 32'h0001);
+    solo_write(RegRemoteAddr, ReuseWord);
+    solo_write(RegRemoteCmd, 32'h2, 4'hF, 0, "read G");
+    reuse_wait(status);
+    tag_g = $clog2(int'(status[7:4]));
+    if (status[3:0] !== (StatusDone | StatusTimeout) || $countones(status[7:4]) != 1)
+      fail("solo", $sformatf("read G ends with status 0x%02h, expected a timeout with one tag held",
+                             status[7:0]));
+    expected[ErrUndeliverable] = 1;
+    solo_write(RegRemoteCmd, 32'h8, 4'hF, 0, "free");
+    solo_expect(RegRemoteStatus, StatusDone | StatusTimeout, 32'hFF, "free");
+    solo_write(RegRemoteTimeout, 0);
+    reuse_other_reads("after the free");
+    reuse_read(0, RegId, "read after the free", tag);
+    reuse_answer(0, tag, RegId, IdValue);
+    reuse_wait(status);
+    if (tag != tag_g || status[7:0] !== StatusDone)
+      fail("solo", $sformatf("read after the free took tag %0d and ends with status 0x%02h, expected tag %0d and 0x02",
+                             tag, status[7:0], tag_g));
+
+    solo_settle();
+    solo_check_errors(expected, "late_response_reuse");
+    peer_east.check_quiet();
+    peer_west.check_quiet();
+  endtask
+
+  //--------------------------------------------------------------------------
   // VC2 with one credit, and the idle-ring bubble case
   //--------------------------------------------------------------------------
 

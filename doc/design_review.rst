@@ -5,7 +5,7 @@ The router plan was reviewed before design work by reviewers who had no part
 in it and worked from the requirements and the plan alone. They worked
 concrete cases through it and reported faults they could show. A second
 review of the plan added five more cases, and our own review of the
-specification while writing the flush rules found one more. Rows S8 to S13
+specification while writing the flush rules found one more. Rows S8 to S14
 were added during design and verification. Each row gives the failing case,
 its severity, what was changed, and the test or run that covers it. Test names
 are ``bench.test`` as listed in ``dv/tests.list``.
@@ -44,7 +44,7 @@ are ``bench.test`` as listed in ``dv/tests.list``.
        same address on another tile with the wrong data.
      - Data corruption
      - A 2-bit read tag in the read and in four response type codes. A
-       timed-out tag stays held until its late response or an abort.
+       timed-out tag stays held until its late response frees it (see S14).
      - ``mgmt.late_response``
    * - R4
      - With one initial credit, a two-credit bubble rule never lets a VC2 flit
@@ -332,6 +332,37 @@ are ``bench.test`` as listed in ``dv/tests.list``.
        checks every drop, count and read timeout the specification predicts,
        the drained VC2 pools, and every pair after the correction procedure.
        No test runs a circling or misdelivered flit.
+   * - S14
+     - ``abort`` freed every held tag, the tag of the read it ended included,
+       and a response is matched on tag and address alone. At tile (1,1) of a
+       4 by 4 torus, read A of word 0x0AB of (2,1) is aborted while it waits,
+       three reads of (0,1) take the other tags, and software posts a write of
+       0x22222222 to that word and starts read E of it, which gets A's tag
+       again. (2,1) answers A with 0x11111111 and then E, and A's response,
+       held up on VC2, arrives while E waits. It matches E, which completes
+       with 0x11111111, the value from before the write that it fences, and
+       E's own response is dropped as stray. A timed-out read whose tag an
+       abort freed leaves the same hole.
+     - Data corruption
+     - ``abort`` frees no tag. A read aborted after the injection stage took
+       its flit keeps its tag held, like a timed-out read, until the late
+       response frees it, and a read started in the same write as the abort
+       treats that tag as held. Bit 3 of ``REMOTE_CMD`` (``free``) frees the
+       held tags. Software writes it only when no response to a held tag can
+       still arrive, for example for a read known to be dropped, or in step 3
+       of the correction of tile registers at a tile whose row and column
+       rings are both disabled. That step keeps the ports disabled until no
+       management flit is left outside the disabled rings, a time for which
+       the specification gives no bound. The tag width and the flit format
+       are unchanged.
+     - ``mgmt.late_response_reuse`` runs the case above at one router, with
+       the bench answering for (2,1) and (0,1) on the router's links. It then
+       lets a read time out and writes ``abort``, which must leave the tag
+       held, and runs the same write and fencing read. Finally a read to
+       (1,0) is dropped at the disabled south port and times out, and
+       ``free`` must give its tag to a later read. On the RTL without the fix
+       the test fails in its first part, where read E takes A's tag and
+       returns 0x11111111, as above.
 
 Review of the two-stage allocation
 ----------------------------------

@@ -516,9 +516,9 @@ for ever (below).
 A dropped management flit frees its slot and returns its credit like any flit
 dropped at the route stage, and its sender gets no sign of the drop. A read
 whose request or response is dropped ends with ``timeout`` at its requester
-(with ``REMOTE_TIMEOUT`` not 0, otherwise it stays ``busy``), and its tag stays
-held until ``abort``, since no late response comes. A dropped
-write is not reported, but a later read from the same tile to the same
+(with ``REMOTE_TIMEOUT`` not 0, otherwise it stays ``busy``). No late response
+comes, so its tag stays held until software frees it (see Remote access). A
+dropped write is not reported, but a later read from the same tile to the same
 destination takes the same path while the registers on it are unchanged, so
 the fencing read times out as well.
 
@@ -978,12 +978,12 @@ Register map
    * - 0x00B
      - ``REMOTE_CMD``
      - WO
-     - [0] start write, [1] start read, [2] abort. Reads as 0
+     - [0] start write, [1] start read, [2] abort, [3] free. Reads as 0
    * - 0x00C
      - ``REMOTE_STATUS``
      - RO
-     - [0] busy, [1] done, [2] error, [3] timeout, [7:4] tags held by timed-out
-       reads
+     - [0] busy, [1] done, [2] error, [3] timeout, [7:4] held tags (bit 4 + n
+       for tag n)
    * - 0x00D
      - ``REMOTE_RDATA``
      - RO
@@ -1048,39 +1048,62 @@ then writes ``REMOTE_CMD``. One remote access is in flight per tile.
 
 * A write command sends a posted write. ``busy`` is set until the flit has been
   handed to the local input, then ``done`` is set.
-* A read command sends a read with the next free tag of a rotating 2-bit
-  counter. ``busy`` stays set until the matching response arrives, then
-  ``done`` is set, ``REMOTE_RDATA`` holds the data and ``error`` holds the
-  response's error flag.
+* A read command sends a read with a 2-bit tag from a rotating counter. The
+  counter is 0 after reset. A read takes the first tag from the counter's
+  value on that is not held, and the counter moves to the tag after it.
+  ``busy`` stays set until the matching response arrives, then ``done`` is
+  set, ``REMOTE_RDATA`` takes the data field of the response and ``error`` its
+  error flag.
 * A response matches when its tag and address equal those of the read in
   flight. Any other response is dropped and counted (``STRAY_RESPONSE``).
 * A read that sees no response within ``REMOTE_TIMEOUT`` cycles ends with
-  ``timeout`` and ``done`` set. Its tag stays out of use until its late
-  response arrives (then counted as stray and dropped) or software writes
-  ``abort``. A late response can never complete a later read.
+  ``timeout`` and ``done`` set, and its tag is held.
 * A command with a destination outside this tile's ``SIZE`` is refused: no flit
-  is sent, and ``done`` and ``error`` are set. A read when all four tags are
-  held is refused the same way.
+  is sent, and ``done`` and ``error`` are set. A read that finds all four tags
+  held is refused the same way. A refused read takes no tag and leaves the
+  counter as it is.
 * A start command while ``busy`` is set answers ``pslverr``. ``abort`` clears
-  ``busy`` and frees every held tag. A flit already handed to the injection
-  stage still leaves. ``abort`` together with a start in one write aborts
-  first and then starts, without ``pslverr``. Both start bits in one write
-  answer ``pslverr`` and have no effect. ``REMOTE_CMD`` acts only when
-  ``pstrb[0]`` is set.
+  ``busy`` and leaves ``done``, ``error`` and ``timeout`` as they are. A flit
+  that the injection stage has taken, in the cycle of the abort or before,
+  still leaves, so such a read keeps its tag held, exactly like a timed-out
+  read. A read aborted before then sends nothing and holds no tag, and
+  ``REMOTE_STATUS`` shows which of the two happened. ``abort`` frees no tag.
+  An access that ends in the cycle of the abort (its write handed over, its
+  read answered or timed out) ends as usual.
+* ``abort`` together with a start in one write aborts first and then starts,
+  without ``pslverr``. The new read treats the aborted read's tag as held,
+  even where the abort holds no tag. Both start bits in one write answer
+  ``pslverr`` and have no effect. ``REMOTE_CMD`` acts only when ``pstrb[0]``
+  is set.
 * The timeout counts from the cycle the read is handed to the local input and
   uses the current ``REMOTE_TIMEOUT``.
-* A late response frees its held tag by tag alone, whatever its address.
-  A read answered with ``error`` returns data 0.
 * Starting a command clears ``done``, ``error`` and ``timeout``.
+
+A held tag is never given to a new read, so the response of a timed-out or
+aborted read cannot complete a later read. That late response frees the tag
+whatever its address, and it is dropped and counted (``STRAY_RESPONSE``) like
+any response that matches no read in flight.
+
+A read whose request or response has been dropped gets no late response, and
+its tag stays held until software writes ``free``. A write with ``free`` frees
+the tags that were held before it, and its other bits act as they would
+without it. It leaves ``busy``, ``done``, ``error``, ``timeout`` and the read
+in flight alone. Software writes ``free`` only when no response to a held tag
+can still arrive, because a response that arrives after the free can complete
+a later read that took its tag and has its address. Examples are a read whose
+request was sent toward a port that stayed disabled (counted as
+``UNDELIVERABLE`` at the tile that dropped it), and the tiles named in the
+correction of tile registers. With every tag held, reads are refused until a
+late response or ``free`` gives one back.
 
 The responder of every tile queues up to 4 requests and executes them in the
 order they arrive, on the same register block as APB. A remote write that APB
 would answer with ``pslverr`` has no effect and is counted (``REMOTE_REJECT``).
-A read sends a response with the data and with ``error`` set where APB would answer
-``pslverr``. APB and the responder take turns on the register block, one access per
-cycle. When both are ready in the same cycle, APB goes first and the
-responder's access follows in a later cycle, so both take effect in that
-order.
+A read sends a response with the data, or with data 0 and ``error`` set where
+APB would answer ``pslverr``. APB and the responder take turns on the register
+block, one access per cycle. When both are ready in the same cycle, APB goes
+first and the responder's access follows in a later cycle, so both take effect
+in that order.
 
 Requests from one tile to one destination are executed in the order their
 commands were started. They all take the same path, because a management flit
@@ -1114,11 +1137,12 @@ follows:
 * A read is outstanding from its start command until it completes.
 * A write is outstanding from its start command until a later read from the
   same tile to the same destination completes.
-* A read that timed out stays outstanding until its held tag is freed by its
-  late response (its bit in ``REMOTE_STATUS`` clears without an abort), or a
-  later read from the same tile to the same destination completes. After an
-  abort, only the later read ends it.
-* A refused command sends no flit and is not counted.
+* A read that ends with its tag held (timed out, or aborted after its flit was
+  taken) stays outstanding until its late response frees the tag (its bit in
+  ``REMOTE_STATUS`` clears), software frees it with ``free``, or a later read
+  from the same tile to the same destination completes.
+* A refused command, and a read aborted before its flit was taken, send no
+  flit and are not counted.
 
 With several requesting tiles (masters), software gives every master a fixed
 budget of outstanding requests toward every tile, and the budgets toward one
@@ -1292,7 +1316,10 @@ could leave a ring without any mark. The procedure is:
    (``DISABLED_BRANCH``). The ports stay disabled longer than the delay of
    their links.
 #. Software writes the corrected ``POSITION`` and ``SIZE``. Every torus port of
-   a tile being corrected is disabled, so lock A allows the writes.
+   a tile being corrected is disabled, so lock A allows the writes. At every
+   tile whose own row and column rings are both disabled, software then writes
+   ``free`` to ``REMOTE_CMD``. The ports stay disabled until no management
+   flit is left outside the disabled rings (below).
 #. The ports are enabled again on both sides of every link. The dateline
    outputs give each ring exactly one critical bubble again.
 #. The cores resume with step t+1.
@@ -1301,6 +1328,18 @@ A ring in which every tile meets the rule never circles a flit, so every ring
 that can hold a circling flit contains a tile that is corrected. Remote reads
 that were dropped or removed end with ``timeout`` or were aborted in step 1,
 and software repeats the writes that it cannot confirm with a fencing read.
+
+These reads keep their tags held, and a read whose flits were removed gets no
+late response to free its tag. A response from another tile reaches a tile
+through the tile's own row or column ring, so while both rings are disabled it
+is dropped at the first disabled port it reaches. ``free`` in step 3 is
+therefore safe at such a tile, provided the ports stay disabled until every
+management flit outside the disabled rings, and every response it causes, has
+been delivered or dropped. These flits no longer wait behind circling flits,
+but this version states no bound on the wait of a VC2 flit, so the procedure
+gives no bound for this time either. A tile with an enabled ring of its own
+keeps its held tags until their late responses free them, or until software
+knows by other means that no response can come.
 
 Conflicts
 ---------

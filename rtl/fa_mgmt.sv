@@ -73,6 +73,7 @@ module fa_mgmt
   logic                                      cmd_write;
   logic                                      cmd_read;
   logic                                      cmd_abort;
+  logic [       NumTags-1:0]                 cmd_free;
   logic                                      remote_busy;
   logic                                      remote_done;
   logic                                      remote_error;
@@ -140,6 +141,7 @@ module fa_mgmt
       .cmd_write       (cmd_write),
       .cmd_read        (cmd_read),
       .cmd_abort       (cmd_abort),
+      .cmd_free        (cmd_free),
       .remote_busy     (remote_busy),
       .remote_done     (remote_done),
       .remote_error    (remote_error),
@@ -245,6 +247,7 @@ module fa_mgmt
       .cmd_write     (cmd_write),
       .cmd_read      (cmd_read),
       .cmd_abort     (cmd_abort),
+      .cmd_free      (cmd_free),
       .busy          (remote_busy),
       .done          (remote_done),
       .error         (remote_error),

@@ -39,7 +39,10 @@ module fa_mgmt_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [FlitWidth-1:0] remote_out_flit,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                 remote_start_read,
     input logic                 remote_busy,
+    input logic                 remote_done,
+    input logic                 remote_timed_out,
     input logic                 remote_waiting,
     input logic [ TagWidth-1:0] remote_tag,
     input logic [  NumTags-1:0] remote_held,
@@ -152,6 +155,24 @@ module fa_mgmt_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       remote_waiting |-> remote_busy && !remote_held[remote_tag]);
 
+  // Tags held when the read started
+  logic [NumTags-1:0] held_at_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_at_start <= '0;
+    end else if (remote_start_read) begin
+      held_at_start <= remote_held;
+    end
+  end
+
+  a_no_late_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      remote_waiting ##1 (remote_done && !remote_timed_out) |->
+      !held_at_start[$past(
+      remote_tag
+  )]);
+
   // Request queue
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QueueCount);
@@ -181,39 +202,42 @@ module fa_mgmt_chk
 endmodule
 
 bind fa_mgmt fa_mgmt_chk u_fa_mgmt_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .psel           (psel),
-    .penable        (penable),
-    .pwrite         (pwrite),
-    .paddr          (paddr),
-    .pwdata         (pwdata),
-    .pstrb          (pstrb),
-    .prdata         (prdata),
-    .pready         (pready),
-    .pslverr        (pslverr),
-    .cfg            (cfg),
-    .cfg_written    (cfg_written),
-    .flush_wr_valid (flush_wr_valid),
-    .inj_valid      (inj_valid),
-    .inj_flit       (inj_flit),
-    .inj_ready      (inj_ready),
-    .inj_from_remote(inj_from_remote),
-    .remote_load    (remote_load),
-    .remote_out_flit(remote_out_flit),
-    .remote_busy    (remote_busy),
-    .remote_waiting (remote_waiting),
-    .remote_tag     (remote_tag),
-    .remote_held    (remote_held),
-    .request_push   (request_push),
-    .queue_count    (queue_count),
-    .table_req_valid(table_req_valid),
-    .table_req_write(table_req_write),
-    .table_req_word (table_req_word),
-    .table_req_data (table_req_data),
-    .table_req_be   (table_req_be),
-    .table_req_ready(table_req_ready),
-    .table_rsp_valid(table_rsp_valid)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .psel             (psel),
+    .penable          (penable),
+    .pwrite           (pwrite),
+    .paddr            (paddr),
+    .pwdata           (pwdata),
+    .pstrb            (pstrb),
+    .prdata           (prdata),
+    .pready           (pready),
+    .pslverr          (pslverr),
+    .cfg              (cfg),
+    .cfg_written      (cfg_written),
+    .flush_wr_valid   (flush_wr_valid),
+    .inj_valid        (inj_valid),
+    .inj_flit         (inj_flit),
+    .inj_ready        (inj_ready),
+    .inj_from_remote  (inj_from_remote),
+    .remote_load      (remote_load),
+    .remote_out_flit  (remote_out_flit),
+    .remote_start_read(cmd_read),
+    .remote_busy      (remote_busy),
+    .remote_done      (remote_done),
+    .remote_timed_out (remote_timed_out),
+    .remote_waiting   (remote_waiting),
+    .remote_tag       (remote_tag),
+    .remote_held      (remote_held),
+    .request_push     (request_push),
+    .queue_count      (queue_count),
+    .table_req_valid  (table_req_valid),
+    .table_req_write  (table_req_write),
+    .table_req_word   (table_req_word),
+    .table_req_data   (table_req_data),
+    .table_req_be     (table_req_be),
+    .table_req_ready  (table_req_ready),
+    .table_rsp_valid  (table_rsp_valid)
 );
 
 // verilator coverage_on

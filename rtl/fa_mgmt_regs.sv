@@ -50,6 +50,7 @@ module fa_mgmt_regs
     output logic                    cmd_write,
     output logic                    cmd_read,
     output logic                    cmd_abort,
+    output logic [     NumTags-1:0] cmd_free,
     input  logic                    remote_busy,
     input  logic                    remote_done,
     input  logic                    remote_error,
@@ -76,7 +77,7 @@ module fa_mgmt_regs
 
   localparam int unsigned StrobeWidth = DataWidth / 8;
   localparam int unsigned CountIndexWidth = $clog2(NumErr);
-  localparam int unsigned CmdWidth = 3;
+  localparam int unsigned CmdWidth = 4 + NumTags;
   localparam logic [CreditWidth-1:0] MinCredit = CreditWidth'(1);
   localparam logic [CreditWidth-1:0] MaxCredit = CreditWidth'(MaxCredits);
   localparam logic [TimeoutWidth-1:0] TimeoutReset = TimeoutWidth'(32'h0001_0000);
@@ -243,7 +244,10 @@ module fa_mgmt_regs
   logic lock_b_error;
   logic lock_c_error;
   logic [NumTorus-1:0][CreditWidth-1:0] new_credits;
+  // Bit 3 of REMOTE_CMD has no command.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [CmdWidth-1:0] cmd_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic cmd_error;
   logic lock_error;
 
@@ -337,6 +341,7 @@ module fa_mgmt_regs
   assign cmd_write = write_ok && (sel_addr == RegRemoteCmd) && cmd_bits[0];
   assign cmd_read = write_ok && (sel_addr == RegRemoteCmd) && cmd_bits[1];
   assign cmd_abort = write_ok && (sel_addr == RegRemoteCmd) && cmd_bits[2];
+  assign cmd_free = (write_ok && (sel_addr == RegRemoteCmd)) ? cmd_bits[4+:NumTags] : '0;
 
   // Error clears
   always_comb begin

@@ -3,9 +3,11 @@
 // A command from the register block builds one management flit and offers it to
 // the injection stage. A write ends when the flit has been handed to the local
 // input. A read then waits for the response with its tag and address, or for
-// the timeout, after which its tag stays held until the late response or an
-// abort. Abort never withdraws a flit that the injection stage has already
-// taken, because that stage must hold its flit until the local input accepts it.
+// the timeout. A read that times out, or is aborted after the injection stage
+// took its flit, keeps its tag held until the late response or a free command
+// releases it, so that the late response can never complete a later read.
+// Abort never withdraws a flit that the injection stage has already taken,
+// because that stage must hold its flit until the local input accepts it.
 module fa_mgmt_remote
   import fa_pkg::*;
 #(
@@ -28,6 +30,7 @@ module fa_mgmt_remote
     input logic                    cmd_write,
     input logic                    cmd_read,
     input logic                    cmd_abort,
+    input logic [     NumTags-1:0] cmd_free,
 
     // Status
     output logic                 busy,
@@ -87,12 +90,20 @@ module fa_mgmt_remote
   assign timeout_hit = (phase == PhaseWait) && !rsp_match && (timeout_cycles != '0) &&
                        (elapsed >= {1'b0, timeout_cycles});
 
+  // Read whose flit has left or is leaving
+  logic read_sent;
+
+  assign read_sent = is_read_q && (((phase == PhaseOffer) && out_load) ||
+                                   (phase == PhaseStage) || (phase == PhaseWait));
+
   // Next free tag from the rotating counter
+  // The tag of a read in flight counts as used, so a read started together
+  // with an abort never takes the tag of the read it ends.
   logic [ NumTags-1:0] tags_in_use;
   logic                tag_found;
   logic [TagWidth-1:0] tag_pick;
 
-  assign tags_in_use = cmd_abort ? '0 : held_tags;
+  assign tags_in_use = held_tags | ((busy && is_read_q) ? NumTags'(1) << tag_q : '0);
 
   always_comb begin
     tag_found = 1'b0;
@@ -142,6 +153,9 @@ module fa_mgmt_remote
       timed_out <= 1'b0;
       held_tags <= '0;
     end else begin
+      // A tag held in this cycle stays held
+      held_tags <= held_tags & ~cmd_free;
+
       // Progress of the access in flight
       unique case (phase)
         PhaseOffer: begin
@@ -175,9 +189,12 @@ module fa_mgmt_remote
         held_tags[rsp_tag] <= 1'b0;
       end
 
+      // Abort holds the tag of a read that has left and is not answered now
       if (cmd_abort) begin
-        phase     <= PhaseIdle;
-        held_tags <= '0;
+        phase <= PhaseIdle;
+        if (read_sent && !rsp_match) begin
+          held_tags[tag_q] <= 1'b1;
+        end
       end
 
       if (start) begin

@@ -342,27 +342,47 @@ are ``bench.test`` as listed in ``dv/tests.list``.
        held up on VC2, arrives while E waits. It matches E, which completes
        with 0x11111111, the value from before the write that it fences, and
        E's own response is dropped as stray. A timed-out read whose tag an
-       abort freed leaves the same hole.
+       abort freed leaves the same hole. An independent review of the first
+       fix, a single ``free`` bit written in step 3 of the correction of tile
+       registers, found five more faults. The ports had to stay disabled for a
+       wait with no bound and no visible end, and a read of a tile by itself
+       uses no torus port, so its response could arrive after that free. The
+       reset of one router cleared held tags while their responses could still
+       be on VC2. ``free`` ended the outstanding count of a read whose request
+       could still be on its way, so a fifth request could reach a tile. Tags
+       of reads whose flits were removed had no recovery, and one bit freed
+       every held tag, including those whose responses were still on their way.
      - Data corruption
      - ``abort`` frees no tag. A read aborted after the injection stage took
-       its flit keeps its tag held, like a timed-out read, until the late
+       its flit keeps its tag held, like a timed-out read, until its late
        response frees it, and a read started in the same write as the abort
-       treats that tag as held. Bit 3 of ``REMOTE_CMD`` (``free``) frees the
-       held tags. Software writes it only when no response to a held tag can
-       still arrive, for example for a read known to be dropped, or in step 3
-       of the correction of tile registers at a tile whose row and column
-       rings are both disabled. That step keeps the ports disabled until no
-       management flit is left outside the disabled rings, a time for which
-       the specification gives no bound. The tag width and the flit format
-       are unchanged.
+       treats that tag as held. ``REMOTE_CMD[7:4]`` frees held tags by mask.
+       Remote access states once when software may free a tag: after a fence,
+       a later completed read to the same destination with the registers on
+       both paths unchanged, or in a quiesce, with every torus port disabled
+       and a completed read of itself at every tile. A tile whose four tags
+       are held is reset within a quiesce. Only the response or the fence ends
+       the outstanding count. The correction of tile registers frees no tag,
+       and the reset of one router first waits until that router holds no
+       tag. The tag width and the flit format are unchanged.
      - ``mgmt.late_response_reuse`` runs the case above at one router, with
        the bench answering for (2,1) and (0,1) on the router's links. It then
        lets a read time out and writes ``abort``, which must leave the tag
-       held, and runs the same write and fencing read. Finally a read to
-       (1,0) is dropped at the disabled south port and times out, and
-       ``free`` must give its tag to a later read. On the RTL without the fix
-       the test fails in its first part, where read E takes A's tag and
-       returns 0x11111111, as above.
+       held, and runs the same write and fencing read. Finally read G to
+       (1,0) is dropped at the disabled south port and read H to (2,1) is
+       never answered. After a fencing read of (2,1) a mask frees H's tag
+       alone, and after the south port is enabled and a read of (1,0) returns,
+       a mask frees G's tag, and later reads must take each freed tag and
+       never a held one. ``mgmt.apb_registers`` checks the tags an abort
+       holds and the mask, and ``mgmt.late_response`` that late responses,
+       not the abort, free four held tags. ``torus.reset_in_flight_vc2`` and
+       ``torus.reset_in_flight_vc2_ring2`` keep the tags of reads lost in the
+       reset held through the rejoin and free each one after a fencing read
+       to its destination. ``torus.mgmt_bad_turn`` frees the tags of reads
+       dropped at the bad tile in quiesces, one after each batch of at most
+       three such reads per source and the last one with the position
+       corrected. The management checker asserts that no read completes whose
+       tag was held when it started.
 
 Review of the two-stage allocation
 ----------------------------------

@@ -526,9 +526,8 @@ for ever (below).
 A dropped management flit frees its slot and returns its credit like any flit
 dropped at the route stage, and its sender gets no sign of the drop. A read
 whose request or response is dropped ends with ``timeout`` at its requester
-(with ``REMOTE_TIMEOUT`` not 0, otherwise it stays ``busy``). No late response
-comes, so its tag stays held until software frees it (see Remote access). A
-dropped write is not reported, but a later read from the same tile to the same
+(with ``REMOTE_TIMEOUT`` not 0, otherwise it stays ``busy``). A dropped write
+is not reported, but a later read from the same tile to the same
 destination takes the same path while the registers on it are unchanged, so
 the fencing read times out as well.
 
@@ -989,7 +988,8 @@ Register map
    * - 0x00B
      - ``REMOTE_CMD``
      - WO
-     - [0] start write, [1] start read, [2] abort, [3] free. Reads as 0
+     - [0] start write, [1] start read, [2] abort, [7:4] free (bit 4 + n for
+       tag n). Reads as 0
    * - 0x00C
      - ``REMOTE_STATUS``
      - RO
@@ -1072,7 +1072,7 @@ then writes ``REMOTE_CMD``. One remote access is in flight per tile.
 * A response matches when its tag and address equal those of the read in
   flight. Any other response is dropped and counted (``STRAY_RESPONSE``).
 * A read that sees no response within ``REMOTE_TIMEOUT`` cycles ends with
-  ``timeout`` and ``done`` set, and its tag is held.
+  ``timeout`` and ``done`` set.
 * A command with a destination outside this tile's ``SIZE`` is refused: no flit
   is sent, and ``done`` and ``error`` are set. A read that finds all four tags
   held is refused the same way. A refused read takes no tag and leaves the
@@ -1080,11 +1080,9 @@ then writes ``REMOTE_CMD``. One remote access is in flight per tile.
 * A start command while ``busy`` is set answers ``pslverr``. ``abort`` clears
   ``busy`` and leaves ``done``, ``error`` and ``timeout`` as they are. A flit
   that the injection stage has taken, in the cycle of the abort or before,
-  still leaves, so such a read keeps its tag held, exactly like a timed-out
-  read. A read aborted before then sends nothing and holds no tag, and
-  ``REMOTE_STATUS`` shows which of the two happened. ``abort`` frees no tag.
-  An access that ends in the cycle of the abort (its write handed over, its
-  read answered or timed out) ends as usual.
+  still leaves. A read aborted before then sends nothing. An access that ends
+  in the cycle of the abort (its write handed over, its read answered or timed
+  out) ends as usual.
 * ``abort`` together with a start in one write aborts first and then starts,
   without ``pslverr``. The new read treats the aborted read's tag as held,
   even where the abort holds no tag. Both start bits in one write answer
@@ -1094,22 +1092,44 @@ then writes ``REMOTE_CMD``. One remote access is in flight per tile.
   uses the current ``REMOTE_TIMEOUT``.
 * Starting a command clears ``done``, ``error`` and ``timeout``.
 
-A held tag is never given to a new read, so the response of a timed-out or
-aborted read cannot complete a later read. That late response frees the tag
-whatever its address, and it is dropped and counted (``STRAY_RESPONSE``) like
-any response that matches no read in flight.
+A read that times out, or is aborted after the injection stage has taken its
+flit, keeps its tag held (``REMOTE_STATUS[7:4]``). A held tag is never given
+to a new read, so the late response of such a read cannot complete a later
+one. When the late response arrives, it frees the tag, whatever its address.
 
-A read whose request or response has been dropped gets no late response, and
-its tag stays held until software writes ``free``. A write with ``free`` frees
-the tags that were held before it, and its other bits act as they would
-without it. It leaves ``busy``, ``done``, ``error``, ``timeout`` and the read
-in flight alone. Software writes ``free`` only when no response to a held tag
-can still arrive, because a response that arrives after the free can complete
-a later read that took its tag and has its address. Examples are a read whose
-request was sent toward a port that stayed disabled (counted as
-``UNDELIVERABLE`` at the tile that dropped it), and the tiles named in the
-correction of tile registers. With every tag held, reads are refused until a
-late response or ``free`` gives one back.
+A read whose request or response was dropped gets no late response, and its
+tag stays held until software writes ``free``. A write of ``REMOTE_CMD`` with
+bit 4 + n set frees tag n if it was held before the write. The other bits of
+the write act as they would without it, and ``busy``, ``done``, ``error``,
+``timeout`` and the read in flight are left alone. A response that arrives
+after its tag was freed can complete a later read with the same tag and
+address, with stale data, so software frees a held tag only in one of two
+cases:
+
+* Fence. A later read from the same tile to the same destination has
+  completed, and ``POSITION`` and ``SIZE`` of every tile on the paths of both
+  reads hold the values they held when the held read was sent. Requests and
+  responses between two tiles keep their order on one path (below), so the
+  held read's request and response have then been executed or dropped. If its
+  response arrived, it has already freed the tag.
+* Quiesce. Every torus port of every tile has been disabled for longer than
+  the delay of its link, and after that every tile has completed a read of
+  itself (``REMOTE_DEST`` set to its own ``POSITION``). A tile's management
+  flits leave its local input, its responder queue and its injection stage in
+  the order they entered, so that read completes only after every management
+  flit the tile held has been delivered or dropped. Flits between the tiles
+  were discarded or dropped at the disabled ports. Held tags are then freed at
+  every tile before any port is enabled again. A tile whose four tags are all
+  held cannot make its read, so its router is reset during the quiesce
+  instead (Reset of one router), which removes its flits and clears its held
+  tags.
+
+For example, tile (1,1) reads word 0x0AB of (2,1), the response is dropped on
+the way back and the read times out with tag 2 held. Once a later read from
+(1,1) to (2,1) has returned, with no register on the way changed, software
+writes 0x40 to ``REMOTE_CMD``. No fence exists for a destination that cannot be
+reached, and a tile whose four tags are held in this way refuses every read
+until a quiesce.
 
 The responder of every tile queues up to 4 requests and executes them in the
 order they arrive, on the same register block as APB. A remote write that APB
@@ -1123,7 +1143,8 @@ in that order.
 Requests from one tile to one destination are executed in the order their
 commands were started. They all take the same path, because a management flit
 is routed by its destination alone, they leave every input in arrival order,
-and the responder executes them in arrival order. When a read from tile S to
+and the responder executes them in arrival order. The responses to S leave D
+in the same order and take one path back. When a read from tile S to
 tile D completes with its response (with or without ``error``), every write
 that S started toward D before that read has therefore been executed, and the
 read sees its effect. A read to the same register returns the last value that S wrote
@@ -1152,12 +1173,13 @@ follows:
 * A read is outstanding from its start command until it completes.
 * A write is outstanding from its start command until a later read from the
   same tile to the same destination completes.
-* A read that ends with its tag held (timed out, or aborted after its flit was
-  taken) stays outstanding until its late response frees the tag (its bit in
-  ``REMOTE_STATUS`` clears), software frees it with ``free``, or a later read
-  from the same tile to the same destination completes.
+* A read that ends with its tag held stays outstanding until its late
+  response frees the tag (its bit in ``REMOTE_STATUS`` clears) or a later read
+  from the same tile to the same destination completes. Freeing the tag with
+  ``free`` does not end the count by itself.
 * A refused command, and a read aborted before its flit was taken, send no
   flit and are not counted.
+* A quiesce ends every count, because no request is left in the torus.
 
 With several requesting tiles (masters), software gives every master a fixed
 budget of outstanding requests toward every tile, and the budgets toward one
@@ -1279,8 +1301,12 @@ Reset of one router
 A router reset while its neighbours run loses every flit it holds. Its
 neighbours see its link outputs and credit returns go low. To bring it back:
 
-#. Every core stops after one common release of step t, and software waits
-   until no remote access is in flight, so VC2 is empty.
+#. Every core stops after one common release of step t. Software waits until
+   no remote access is ``busy`` and the router to be reset holds no tag. It
+   frees held tags of that router with a fence (Remote access), or resets the
+   router within a quiesce instead. The reset clears the held tags, so a late
+   response that reached the router after it could otherwise complete a new
+   read with stale data.
 #. Every router of the reset router's row and column disables its ports in
    those rings. This clears every critical bubble of those rings.
 #. The router is reset and programmed again, and its ``FLUSH.PARITY`` is set
@@ -1340,10 +1366,7 @@ could leave a ring without any mark. The procedure is:
    after the disable). The ports stay disabled longer than the delay of their
    links.
 #. Software writes the corrected ``POSITION`` and ``SIZE``. Every torus port of
-   a tile being corrected is disabled, so lock A allows the writes. At every
-   tile whose own row and column rings are both disabled, software then writes
-   ``free`` to ``REMOTE_CMD``. The ports stay disabled until no management
-   flit is left outside the disabled rings (below).
+   a tile being corrected is disabled, so lock A allows the writes.
 #. The ports are enabled again on both sides of every link. The dateline
    outputs give each ring exactly one critical bubble again.
 #. The cores resume with step t+1.
@@ -1353,17 +1376,14 @@ that can hold a circling flit contains a tile that is corrected. Remote reads
 that were dropped or removed end with ``timeout`` or were aborted in step 1,
 and software repeats the writes that it cannot confirm with a fencing read.
 
-These reads keep their tags held, and a read whose flits were removed gets no
-late response to free its tag. A response from another tile reaches a tile
-through the tile's own row or column ring, so while both rings are disabled it
-is dropped at the first disabled port it reaches. ``free`` in step 3 is
-therefore safe at such a tile, provided the ports stay disabled until every
-management flit outside the disabled rings, and every response it causes, has
-been delivered or dropped. These flits no longer wait behind circling flits,
-but this version states no bound on the wait of a VC2 flit, so the procedure
-gives no bound for this time either. A tile with an enabled ring of its own
-keeps its held tags until their late responses free them, or until software
-knows by other means that no response can come.
+The procedure frees no tag. Reads whose flits were removed keep their tags
+held, and so do reads whose late responses are still on their way, a read of a
+tile by itself included, because its flits use no torus port and are never
+removed. Software frees these tags afterwards as described in Remote access. A
+fence serves for a read whose paths contain no corrected tile. For a read whose
+path passes a corrected tile only a quiesce serves, so software that needs
+those tags back disables every torus port in step 2, not only those of the
+rings, and makes the reads of the quiesce and the frees between steps 3 and 4.
 
 Conflicts
 ---------

@@ -225,11 +225,23 @@
     solo_expect(RegRemoteStatus, StatusBusy, 32'hFF, "read in flight");
     solo_write(RegRemoteCmd, 32'h1, 4'hF, 1, "start while busy");
     solo_write(RegRemoteCmd, 32'h6, 4'hF, 0, "abort and start");
-    solo_expect(RegRemoteStatus, StatusBusy, 32'hFF, "abort and start");
+    solo_expect(RegRemoteStatus, StatusBusy | 32'h10, 32'hFF, "abort and start");
     solo_write(RegRemoteCmd, 32'h4, 4'hF, 0, "abort");
     solo_expect(RegRemoteStatus, 0, 32'h01, "abort");
-    solo_expect(RegRemoteStatus, 0, 32'hF0, "abort frees tags");
+    solo_expect(RegRemoteStatus, 32'h30, 32'hF0, "abort holds the tags of both reads");
     solo_expect(RegErrCount + ErrUndeliverable, 2, '1, "reads through a disabled port");
+
+    // Free by mask. Both reads were dropped here and every port is disabled,
+    // so no response can come.
+    solo_write(RegRemoteCmd, 32'h8, 4'hF, 0, "bit 3");
+    solo_expect(RegRemoteStatus, 32'h30, 32'hF0, "bit 3 frees nothing");
+    solo_write(RegRemoteCmd, 32'h10, 4'b1110, 0, "free without strobe 0");
+    solo_expect(RegRemoteStatus, 32'h30, 32'hF0, "free without strobe 0");
+    solo_write(RegRemoteCmd, 32'h50, 4'hF, 0, "free tags 0 and 2");
+    solo_expect(RegRemoteStatus, 32'h20, 32'hF0, "free tags 0 and 2");
+    solo_expect(RegRemoteCmd, 0, '1, "REMOTE_CMD reads as 0");
+    solo_write(RegRemoteCmd, 32'hF0, 4'hF, 0, "free all");
+    solo_expect(RegRemoteStatus, 0, 32'hFF, "free all");
   endtask
 
   //--------------------------------------------------------------------------
@@ -648,6 +660,10 @@
     int other;
     int held_tag;
     longint sent_before;
+    logic [31:0] held_before;
+    logic [31:0] held_after;
+    logic [31:0] strays_before;
+    logic [31:0] strays_after;
     logic [31:0] data;
     logic [31:0] status;
     prepare_torus(4, 4);
@@ -694,16 +710,26 @@
     wait_cycles(30);
     if (vc2_sent[requester] != sent_before)
       fail(tile_name(requester), "the refused read sent a flit");
+    // Abort frees no tag. A tag may only clear between the two status reads
+    // by a late response, and strays are read before and after them.
+    tile_read(requester, RegErrCount + ErrStrayResponse, strays_before);
+    tile_read(requester, RegRemoteStatus, held_before);
     tile_write(requester, RegRemoteCmd, 32'h4);
-    tile_expect(requester, RegRemoteStatus, 0, 32'hF1, "abort");
+    tile_read(requester, RegRemoteStatus, held_after);
+    tile_read(requester, RegErrCount + ErrStrayResponse, strays_after);
+    if (held_before[7:4] == 0 || (held_after[7:4] & ~held_before[7:4]) != 0 ||
+        $countones(held_before[7:4] & ~held_after[7:4]) > strays_after - strays_before)
+      fail(tile_name(requester), $sformatf("abort: tags 0x%0h held before and 0x%0h after, with %0d late responses between",
+                                           held_before[7:4], held_after[7:4], strays_after - strays_before));
 
-    // The four late responses are stray now
+    // The four late responses are stray and free their tags
     wait_cycles(400);
-    tile_expect(requester, RegErrCount + ErrStrayResponse, 5, '1, "late responses after abort");
+    tile_expect(requester, RegErrCount + ErrStrayResponse, 5, '1, "late responses");
+    tile_expect(requester, RegRemoteStatus, 0, 32'hF0, "tags after the late responses");
     tile_write(requester, RegRemoteTimeout, 32'h10000);
     remote_access(requester, 1, 3, 0, RegPosition, '0, data, status);
     if (status !== StatusDone || data[15:0] !== 16'h0003)
-      fail(tile_name(requester), $sformatf("read after abort returns 0x%08h with status 0x%02h",
+      fail(tile_name(requester), $sformatf("read after the late responses returns 0x%08h with status 0x%02h",
                                            data, status));
     extra_errors[requester][ErrStrayResponse] = 5;
     check_torus(0, "late_response");
@@ -772,8 +798,8 @@
     solo_write(RegRemoteCmd, 32'h1, 4'hF, 0, what);
     reuse_request(1, seen, make_mgmt(TypeWrite, 2, 1, ReuseWord, 0, data), what, flit);
     reuse_wait(status);
-    if (status[7:0] !== StatusDone)
-      fail("solo", $sformatf("%s: status 0x%02h, expected 0x02", what, status[7:0]));
+    if (status[3:0] !== StatusDone)
+      fail("solo", $sformatf("%s: status 0x%02h, expected 0x02", what, status[3:0]));
   endtask
 
   function automatic void reuse_answer(bit east, int tag, int word, logic [31:0] data);
@@ -846,10 +872,54 @@
                              end_status[7:0]));
   endtask
 
+  // Four reads of (0,1): one must take the freed tag and none the held one
+  task automatic reuse_check_tags(int freed, int held, string what);
+    bit taken = 0;
+    for (int i = 0; i < 4; i++) begin
+      int tag;
+      logic [31:0] status;
+      reuse_read(0, RegPosition, what, tag);
+      reuse_answer(0, tag, RegPosition, 32'h0D30_0000 + 32'(i));
+      reuse_wait(status);
+      if (status[3:0] !== StatusDone)
+        fail("solo", $sformatf("%s: read %0d of (0,1) ends with status 0x%02h", what, i,
+                               status[7:0]));
+      if (tag == held) fail("solo", $sformatf("%s: a read took held tag %0d", what, tag));
+      if (tag == freed) taken = 1;
+    end
+    if (!taken) fail("solo", $sformatf("%s: no read took freed tag %0d", what, freed));
+  endtask
+
+  // Read of (1,0), one hop south, answered by the south peer
+  task automatic reuse_south_read(output int tag);
+    flit_t flit;
+    logic [31:0] status;
+    longint start = cycle;
+    int seen = peer_south.arrivals.size();
+    solo_write(RegRemoteDest, 32'h0001);
+    solo_write(RegRemoteAddr, RegId);
+    solo_write(RegRemoteCmd, 32'h2, 4'hF, 0, "read of (1,0)");
+    while (peer_south.arrivals.size() == seen && cycle - start < 200) @(posedge clk);
+    tag = -1;
+    if (peer_south.arrivals.size() == seen) begin
+      fail("solo", "read of (1,0): no request left south");
+      return;
+    end
+    flit = peer_south.arrivals[seen].flit;
+    if ((flit & ~64'h3) !== (make_read(1, 0, RegId, 1, 1, 0) & ~64'h3))
+      fail("solo", $sformatf("read of (1,0): request 0x%016h", flit));
+    tag = int'(flit[1:0]);
+    peer_south.send(2, make_mgmt(TypeResponse + tag, 1, 1, RegId, 0, IdValue));
+    reuse_wait(status);
+    if (status[3:0] !== StatusDone)
+      fail("solo", $sformatf("read of (1,0) ends with status 0x%02h", status[7:0]));
+  endtask
+
   task automatic test_late_response_reuse();
     int tag_a;
     int tag_b;
     int tag_g;
+    int tag_h;
     int tag;
     logic [31:0] status;
     int expected[NumErrClasses] = '{default: 0};
@@ -882,8 +952,8 @@
     reuse_fence(tag_b, 32'h2222_2222, 32'h3333_3333, 1, "timed-out read");
     expected[ErrStrayResponse] = 2;
 
-    // Read G to (1,0) is dropped at the disabled south port, so no response
-    // can come, and the free command gives its tag back
+    // Read G to (1,0) is dropped at the disabled south port, and (2,1) never
+    // answers read H. Both time out and keep their tags.
     solo_write(RegRemoteTimeout, 40);
     solo_write(RegRemoteDest, 32'h0001);
     solo_write(RegRemoteAddr, ReuseWord);
@@ -894,21 +964,36 @@
       fail("solo", $sformatf("read G ends with status 0x%02h, expected a timeout with one tag held",
                              status[7:0]));
     expected[ErrUndeliverable] = 1;
-    solo_write(RegRemoteCmd, 32'h8, 4'hF, 0, "free");
-    solo_expect(RegRemoteStatus, StatusDone | StatusTimeout, 32'hFF, "free");
-    solo_write(RegRemoteTimeout, 0);
-    reuse_other_reads("after the free");
-    reuse_read(0, RegId, "read after the free", tag);
-    reuse_answer(0, tag, RegId, IdValue);
+    reuse_read(2, ReuseWord, "read H", tag_h);
     reuse_wait(status);
-    if (tag != tag_g || status[7:0] !== StatusDone)
-      fail("solo", $sformatf("read after the free took tag %0d and ends with status 0x%02h, expected tag %0d and 0x02",
-                             tag, status[7:0], tag_g));
+    if (status[7:0] !== (StatusDone | StatusTimeout | 8'(1 << (4 + tag_g)) | 8'(1 << (4 + tag_h))))
+      fail("solo", $sformatf("read H ends with status 0x%02h, expected a timeout with tags %0d and %0d held",
+                             status[7:0], tag_g, tag_h));
+    solo_write(RegRemoteTimeout, 0);
+
+    // A completed read of (2,1) fences H, so its tag alone is freed
+    reuse_read(2, RegId, "fencing read of (2,1)", tag);
+    reuse_answer(1, tag, RegId, IdValue);
+    reuse_wait(status);
+    if (status[3:0] !== StatusDone)
+      fail("solo", $sformatf("fencing read of (2,1) ends with status 0x%02h", status[7:0]));
+    solo_write(RegRemoteCmd, 32'h10 << tag_h, 4'hF, 0, "free of H's tag");
+    solo_expect(RegRemoteStatus, StatusDone | 32'(1 << (4 + tag_g)), 32'hFF, "free of H's tag");
+    reuse_check_tags(tag_h, tag_g, "after the free of H's tag");
+
+    // With the south port enabled, a completed read of (1,0) fences G
+    solo_write(RegPortEnable, 32'hB);
+    peer_south.start(8, 8, 0, 0);
+    reuse_south_read(tag);
+    solo_write(RegRemoteCmd, 32'h10 << tag_g, 4'hF, 0, "free of G's tag");
+    solo_expect(RegRemoteStatus, StatusDone, 32'hFF, "free of G's tag");
+    reuse_check_tags(tag_g, -1, "after the free of G's tag");
 
     solo_settle();
     solo_check_errors(expected, "late_response_reuse");
     peer_east.check_quiet();
     peer_west.check_quiet();
+    peer_south.check_quiet();
   endtask
 
   //--------------------------------------------------------------------------

@@ -26,6 +26,7 @@
     // Table words of every tile, by the writing tile
     logic [31:0] word_value[MaxTiles][MaxTiles];
     int dest_load[MaxTiles];
+    int held_count[MaxTiles];
     bit stop = 0;
     int running = 0;
 
@@ -376,13 +377,14 @@
       int response_fate;
       int response_at;
       logic [31:0] data;
+      int batch;
     } pair_t;
 
     pair_t pairs[$];
     int timeouts_seen = 0;
     int completions_seen = 0;
 
-    task bad_turn_source(int t, int timeout);
+    task bad_turn_source(int t, int timeout, int batch);
       running++;
       foreach (pairs[k]) begin
         logic [31:0] data;
@@ -390,7 +392,7 @@
         logic [31:0] written = pairs[k].data;
         int d = pairs[k].dest;
         bit answered = pairs[k].request_fate == FateArrived && pairs[k].response_fate == FateArrived;
-        if (pairs[k].source != t) continue;
+        if (pairs[k].source != t || pairs[k].batch != batch) continue;
         reserve(d);
         write_read(t, d, timeout + 2000, written, data, status);
         if (pairs[k].request_fate == FateArrived) word_value[d][t] = written;
@@ -400,26 +402,68 @@
             fail(where(t), $sformatf("read of %s: status 0x%02h, data 0x%08h, expected status 0x02 and 0x%08h",
                                      where(d), status[7:0], data, written));
         end else begin
+          // No fence can pass the bad tile, so the tag stays held until a quiesce
           timeouts_seen++;
-          if (status[3:0] !== 4'b1010 || $countones(status[7:4]) != 1)
-            fail(where(t), $sformatf("read of %s, whose %s is dropped at %s: status 0x%02h, expected a timeout with one tag held",
+          held_count[t]++;
+          if (status[3:0] !== 4'b1010 || $countones(status[7:4]) != held_count[t])
+            fail(where(t), $sformatf("read of %s, whose %s is dropped at %s: status 0x%02h, expected a timeout with %0d tags held",
                                      where(d), pairs[k].request_fate != FateArrived ? "request" : "response",
                                      where(pairs[k].request_fate != FateArrived ? pairs[k].request_at :
-                                           pairs[k].response_at), status[7:0]));
-          // The dropped flit never comes back, so the held tag is freed here
-          env.apb_write(t, RegRemoteCmd, 32'h4);
-          while (apb_commands[t].size() != 0) @(posedge clk);
+                                           pairs[k].response_at), status[7:0], held_count[t]));
         end
         dest_load[d] -= 2;
       end
       running--;
     endtask
 
-    task run_sources(int timeout);
+    // Read of the tile itself at its own POSITION, then a free of every held tag
+    task quiesce_tile(int t);
+      logic [31:0] status;
+      logic [31:0] data;
+      env.apb_write(t, RegRemoteDest, 32'(view_x[t]) | 32'(view_y[t]) << 8);
+      env.apb_write(t, RegRemoteAddr, RegId);
+      env.apb_write(t, RegRemoteCmd, 32'h2);
+      while (apb_commands[t].size() != 0) @(posedge clk);
+      remote_wait(t, 2000, status);
+      env.read_word(t, RegRemoteRdata, data);
+      if (status[3:0] !== 4'b0010 || data !== IdValue)
+        fail(where(t), $sformatf("read of itself in the quiesce: status 0x%02h, data 0x%08h",
+                                 status[7:0], data));
+      if ($countones(status[7:4]) != held_count[t])
+        fail(where(t), $sformatf("%0d tags held in the quiesce, expected %0d",
+                                 $countones(status[7:4]), held_count[t]));
+      env.apb_write(t, RegRemoteCmd, status & 32'hF0);
+      env.wait_apb();
+      env.read_word(t, RegRemoteStatus, status);
+      if (status[7:4] !== 4'h0)
+        fail(where(t), $sformatf("tags 0x%0h held after the free", status[7:4]));
+      held_count[t] = 0;
+    endtask
+
+    // Every port disabled, a read of itself at every tile and the held tags
+    // freed. The bad tile's position is corrected in the quiesce if asked.
+    task quiesce(int bad, bit fix);
+      int held = 0;
+      foreach (tiles[i]) env.apb_write(tiles[i], RegPortEnable, 0);
+      env.wait_apb();
+      if (fix) begin
+        env.apb_write(bad, RegPosition, 32'(env.tile_x(bad)) | 32'(env.tile_y(bad)) << 8);
+        env.wait_apb();
+        views_true();
+      end
+      repeat (20) @(posedge clk);
+      foreach (tiles[i]) held += held_count[tiles[i]];
+      foreach (tiles[i]) quiesce_tile(tiles[i]);
+      $display("mgmt_bad_turn: %0d held tags freed in a quiesce", held);
+      foreach (tiles[i]) env.apb_write(tiles[i], RegPortEnable, 32'(port_mask[tiles[i]]));
+      env.wait_apb();
+    endtask
+
+    task run_sources(int timeout, int batch);
       foreach (tiles[i]) begin
         automatic int t = tiles[i];
         fork
-          bad_turn_source(t, timeout);
+          bad_turn_source(t, timeout, batch);
         join_none
       end
       @(posedge clk);
@@ -435,6 +479,7 @@
       pair.source = s;
       pair.dest = d;
       pair.data = $urandom & 32'h1F1F_1F1F;
+      pair.batch = 0;
       pair.request_fate = follow(s, env.tile_x(d), env.tile_y(d), pair.request_at, request_tiles,
                                 request_ports);
       pair.response_fate = FateArrived;
@@ -469,6 +514,7 @@
       int bad;
       int kinds[4][2];
       int through_bad = 0;
+      int batches = 1;
       int timeout = 300;
       env.prepare_run(3, 4);
       env.random_links(0, 2, 2, 8);
@@ -487,6 +533,7 @@
       env.apb_write(bad, RegPortEnable, 32'(port_mask[bad]));
       env.wait_apb();
       words_init(timeout);
+      foreach (tiles[i]) held_count[tiles[i]] = 0;
 
       pairs.delete();
       hops_due.delete();
@@ -505,8 +552,25 @@
       if (kinds[FateTurn][0] == 0 || kinds[FateTurn][1] == 0)
         fail("mgmt_bad_turn", "the bad position drops no request or no response");
 
+      // Batches of at most three dropped reads per source, so that no read
+      // finds all four tags held, with a quiesce between them
+      foreach (tiles[i]) begin
+        int dropped = 0;
+        foreach (pairs[k]) begin
+          if (pairs[k].source != tiles[i]) continue;
+          pairs[k].batch = dropped / 3;
+          if (pairs[k].batch + 1 > batches) batches = pairs[k].batch + 1;
+          if (pairs[k].request_fate != FateArrived || pairs[k].response_fate != FateArrived)
+            dropped++;
+        end
+      end
+      $display("mgmt_bad_turn: %0d batches", batches);
+
       mgmt_hops_on = 1;
-      run_sources(timeout);
+      for (int batch = 0; batch < batches; batch++) begin
+        if (batch > 0) quiesce(bad, 0);
+        run_sources(timeout, batch);
+      end
       repeat (50) @(posedge clk);
       mgmt_hops_on = 0;
       $display("mgmt_bad_turn: %0d reads answered, %0d timed out, %0d management hops seen on the links",
@@ -518,19 +582,8 @@
       counters_check("after the bad position");
       words_check("after the bad position");
 
-      // Position fixed with the rings of the bad tile disabled, as for a rejoin
-      foreach (tiles[i]) begin
-        int t = tiles[i];
-        int mask = port_mask[t];
-        if (env.tile_y(t) == env.tile_y(bad)) mask &= 'hC;
-        if (env.tile_x(t) == env.tile_x(bad)) mask &= 'h3;
-        env.apb_write(t, RegPortEnable, 32'(mask));
-      end
-      env.wait_apb();
-      env.apb_write(bad, RegPosition, 32'(env.tile_x(bad)) | 32'(env.tile_y(bad)) << 8);
-      foreach (tiles[i]) env.apb_write(tiles[i], RegPortEnable, 32'(port_mask[tiles[i]]));
-      env.wait_apb();
-      views_true();
+      // Position fixed in a quiesce, which also frees the tags of the last batch
+      quiesce(bad, 1);
 
       // Every pair, in rounds that give every destination one source
       pairs.delete();
@@ -542,7 +595,7 @@
           fail("mgmt_bad_turn", "a pair does not route with every position right");
       timeouts_seen = 0;
       completions_seen = 0;
-      run_sources(timeout);
+      run_sources(timeout, 0);
       $display("mgmt_bad_turn: after the fix %0d reads answered, %0d timed out", completions_seen,
                timeouts_seen);
       if (completions_seen != tiles.size() * (tiles.size() - 1))

@@ -691,8 +691,10 @@
       end
     endtask
 
-    // Held tags of timed-out reads as predicted, then freed by abort
-    task vc2_check_tags(string what);
+    // Held tags of timed-out reads as predicted. With fence set, every held
+    // read is fenced by a later read to its destination and its tag freed.
+    task vc2_check_tags(string what, bit fence);
+      int fenced = 0;
       foreach (tiles[i]) begin
         int t = tiles[i];
         logic [31:0] status;
@@ -701,14 +703,44 @@
         if (status[0] !== 1'b0 || int'(status[7:4]) != held_tags[t])
           fail(where(t), $sformatf("%s: REMOTE_STATUS 0x%02h, expected tags 0x%0h held", what,
                                    status[7:0], held_tags[t]));
-        if (held_tags[t] != 0) begin
-          env.apb_write(t, RegRemoteCmd, 32'h4);
-          env.wait_apb();
-          env.read_word(t, RegRemoteStatus, status);
-          if (status[7:4] !== 4'h0) fail(where(t), "abort left tags held");
-          held_tags[t] = 0;
+        if (!fence) continue;
+        for (int tag = 0; tag < 4; tag++) begin
+          int held = -1;
+          if (!held_tags[t][tag]) continue;
+          for (int a = accesses.size() - 1; a >= 0 && held < 0; a--)
+            if (accesses[a].source == t && accesses[a].timed_out && accesses[a].tag == tag)
+              held = a;
+          if (held < 0) begin
+            fail(where(t), $sformatf("%s: no timed-out read holds tag %0d", what, tag));
+            continue;
+          end
+          vc2_fence(t, accesses[held].dest, what);
+          fenced++;
+          if (held_tags[t][tag]) begin
+            env.apb_write(t, RegRemoteCmd, 32'h10 << tag);
+            env.wait_apb();
+            held_tags[t] &= ~(1 << tag);
+          end
         end
+        env.read_word(t, RegRemoteStatus, status);
+        if (status[7:4] !== 4'h0)
+          fail(where(t), $sformatf("%s: tags 0x%0h held after the fences and frees", what,
+                                   status[7:4]));
       end
+      if (fence) $display("%s: %0d held tags fenced and freed", what, fenced);
+    endtask
+
+    // A read from t to dest that must complete
+    task vc2_fence(int t, int dest, string what);
+      logic [31:0] status;
+      bit alive;
+      bit fenced = 0;
+      int a = new_access(t, dest, 1, RegId, '0);
+      vc2_apb(t, RegRemoteDest, 32'(env.tile_x(dest)) | 32'(env.tile_y(dest)) << 8);
+      vc2_command(t, a, status, alive);
+      if (alive) vc2_read_end(t, a, status, fenced);
+      if (!fenced)
+        fail(where(t), $sformatf("%s: fencing read of %s did not complete", what, where(dest)));
     endtask
 
     function void vc2_reset_state();

@@ -997,7 +997,7 @@
         $display("%s: management flits removed from waiting %0d, discarded from disabled inputs %0d, undeliverable %0d, stray responses %0d",
                  name, vc2_removed, vc2_discarded, vc2_undeliverable, vc2_stray);
         vc2_check_words("after the drain", 0);
-        vc2_check_tags("after the drain");
+        vc2_check_tags("after the drain", 0);
       end
 
       // Steps 3 and 4: reset and program the victim, parity of step 3, enable
@@ -1098,7 +1098,7 @@
         vc2_summary({name, " after the rejoin"}, 2);
         vc2_report_credits({name, " after the rejoin"});
         vc2_check_words("at the end", 1);
-        vc2_check_tags("at the end");
+        vc2_check_tags("at the end", 1);
       end
       flight_on = 0;
       vc2_on = 0;

@@ -526,9 +526,8 @@ for ever (below).
 A dropped management flit frees its slot and returns its credit like any flit
 dropped at the route stage, and its sender gets no sign of the drop. A read
 whose request or response is dropped ends with ``timeout`` at its requester
-(with ``REMOTE_TIMEOUT`` not 0, otherwise it stays ``busy``), and its tag stays
-held until ``abort``, since no late response comes. A dropped
-write is not reported, but a later read from the same tile to the same
+(with ``REMOTE_TIMEOUT`` not 0, otherwise it stays ``busy``). A dropped write
+is not reported, but a later read from the same tile to the same
 destination takes the same path while the registers on it are unchanged, so
 the fencing read times out as well.
 
@@ -1002,12 +1001,13 @@ Register map
    * - 0x00B
      - ``REMOTE_CMD``
      - WO
-     - [0] start write, [1] start read, [2] abort. Reads as 0
+     - [0] start write, [1] start read, [2] abort, [7:4] free (bit 4 + n for
+       tag n). Reads as 0
    * - 0x00C
      - ``REMOTE_STATUS``
      - RO
-     - [0] busy, [1] done, [2] error, [3] timeout, [7:4] tags held by timed-out
-       reads. Reset 0
+     - [0] busy, [1] done, [2] error, [3] timeout, [7:4] held tags (bit 4 + n
+       for tag n). Reset 0
    * - 0x00D
      - ``REMOTE_RDATA``
      - RO
@@ -1076,44 +1076,88 @@ then writes ``REMOTE_CMD``. One remote access is in flight per tile.
 
 * A write command sends a posted write. ``busy`` is set until the flit has been
   handed to the local input, then ``done`` is set.
-* A read command sends a read with the next free tag of a rotating 2-bit
-  counter. ``busy`` stays set until the matching response arrives, then
-  ``done`` is set, ``REMOTE_RDATA`` holds the data and ``error`` holds the
-  response's error flag.
+* A read command sends a read with a 2-bit tag from a rotating counter. The
+  counter is 0 after reset. A read takes the first tag from the counter's
+  value on that is not held, and the counter moves to the tag after it.
+  ``busy`` stays set until the matching response arrives, then ``done`` is
+  set, ``REMOTE_RDATA`` takes the data field of the response and ``error`` its
+  error flag.
 * A response matches when its tag and address equal those of the read in
   flight. Any other response is dropped and counted (``STRAY_RESPONSE``).
 * A read that sees no response within ``REMOTE_TIMEOUT`` cycles ends with
-  ``timeout`` and ``done`` set. Its tag stays out of use until its late
-  response arrives (then counted as stray and dropped) or software writes
-  ``abort``. A late response can never complete a later read.
+  ``timeout`` and ``done`` set.
 * A command with a destination outside this tile's ``SIZE`` is refused: no flit
-  is sent, and ``done`` and ``error`` are set. A read when all four tags are
-  held is refused the same way.
+  is sent, and ``done`` and ``error`` are set. A read that finds all four tags
+  held is refused the same way. A refused read takes no tag and leaves the
+  counter as it is.
 * A start command while ``busy`` is set answers ``pslverr``. ``abort`` clears
-  ``busy`` and frees every held tag. A flit already handed to the injection
-  stage still leaves. ``abort`` together with a start in one write aborts
-  first and then starts, without ``pslverr``. Both start bits in one write
-  answer ``pslverr`` and have no effect. ``REMOTE_CMD`` acts only when
-  ``pstrb[0]`` is set.
+  ``busy`` and leaves ``done``, ``error`` and ``timeout`` as they are. A flit
+  that the injection stage has taken, in the cycle of the abort or before,
+  still leaves. A read aborted before then sends nothing. An access that ends
+  in the cycle of the abort (its write handed over, its read answered or timed
+  out) ends as usual.
+* ``abort`` together with a start in one write aborts first and then starts,
+  without ``pslverr``. The new read treats the aborted read's tag as held,
+  even where the abort holds no tag. Both start bits in one write answer
+  ``pslverr`` and have no effect. ``REMOTE_CMD`` acts only when ``pstrb[0]``
+  is set.
 * The timeout counts from the cycle the read is handed to the local input and
   uses the current ``REMOTE_TIMEOUT``.
-* A late response frees its held tag by tag alone, whatever its address.
-  A read answered with ``error`` returns data 0.
 * Starting a command clears ``done``, ``error`` and ``timeout``.
+
+A read that times out, or is aborted after the injection stage has taken its
+flit, keeps its tag held (``REMOTE_STATUS[7:4]``). A held tag is never given
+to a new read, so the late response of such a read cannot complete a later
+one. When the late response arrives, it frees the tag, whatever its address.
+
+A read whose request or response was dropped gets no late response, and its
+tag stays held until software writes ``free``. A write of ``REMOTE_CMD`` with
+bit 4 + n set frees tag n if it was held before the write. The other bits of
+the write act as they would without it, and ``busy``, ``done``, ``error``,
+``timeout`` and the read in flight are left alone. A response that arrives
+after its tag was freed can complete a later read with the same tag and
+address, with stale data, so software frees a held tag only in one of two
+cases:
+
+* Fence. A later read from the same tile to the same destination has
+  completed, and ``POSITION`` and ``SIZE`` of every tile on the paths of both
+  reads hold the values they held when the held read was sent. Requests and
+  responses between two tiles keep their order on one path (below), so the
+  held read's request and response have then been executed or dropped. If its
+  response arrived, it has already freed the tag.
+* Quiesce. Every torus port of every tile has been disabled for longer than
+  the delay of its link, and after that every tile has completed a read of
+  itself (``REMOTE_DEST`` set to its own ``POSITION``). A tile's management
+  flits leave its local input, its responder queue and its injection stage in
+  the order they entered, so that read completes only after every management
+  flit the tile held has been delivered or dropped. Flits between the tiles
+  were discarded or dropped at the disabled ports. Held tags are then freed at
+  every tile before any port is enabled again. A tile whose four tags are all
+  held cannot make its read, so its router is reset during the quiesce
+  instead (Reset of one router), which removes its flits and clears its held
+  tags.
+
+For example, tile (1,1) reads word 0x0AB of (2,1), the response is dropped on
+the way back and the read times out with tag 2 held. Once a later read from
+(1,1) to (2,1) has returned, with no register on the way changed, software
+writes 0x40 to ``REMOTE_CMD``. No fence exists for a destination that cannot be
+reached, and a tile whose four tags are held in this way refuses every read
+until a quiesce.
 
 The responder of every tile queues up to 4 requests and executes them in the
 order they arrive, on the same register block as APB. A remote write that APB
 would answer with ``pslverr`` has no effect and is counted (``REMOTE_REJECT``).
-A read sends a response with the data and with ``error`` set where APB would answer
-``pslverr``. APB and the responder take turns on the register block, one access per
-cycle. When both are ready in the same cycle, APB goes first and the
-responder's access follows in a later cycle, so both take effect in that
-order.
+A read sends a response with the data, or with data 0 and ``error`` set where
+APB would answer ``pslverr``. APB and the responder take turns on the register
+block, one access per cycle. When both are ready in the same cycle, APB goes
+first and the responder's access follows in a later cycle, so both take effect
+in that order.
 
 Requests from one tile to one destination are executed in the order their
 commands were started. They all take the same path, because a management flit
 is routed by its destination alone, they leave every input in arrival order,
-and the responder executes them in arrival order. When a read from tile S to
+and the responder executes them in arrival order. The responses to S leave D
+in the same order and take one path back. When a read from tile S to
 tile D completes with its response (with or without ``error``), every write
 that S started toward D before that read has therefore been executed, and the
 read sees its effect. A read to the same register returns the last value that S wrote
@@ -1142,11 +1186,13 @@ follows:
 * A read is outstanding from its start command until it completes.
 * A write is outstanding from its start command until a later read from the
   same tile to the same destination completes.
-* A read that timed out stays outstanding until its held tag is freed by its
-  late response (its bit in ``REMOTE_STATUS`` clears without an abort), or a
-  later read from the same tile to the same destination completes. After an
-  abort, only the later read ends it.
-* A refused command sends no flit and is not counted.
+* A read that ends with its tag held stays outstanding until its late
+  response frees the tag (its bit in ``REMOTE_STATUS`` clears) or a later read
+  from the same tile to the same destination completes. Freeing the tag with
+  ``free`` does not end the count by itself.
+* A refused command, and a read aborted before its flit was taken, send no
+  flit and are not counted.
+* A quiesce ends every count, because no request is left in the torus.
 
 With several requesting tiles (masters), software gives every master a fixed
 budget of outstanding requests toward every tile, and the budgets toward one
@@ -1268,8 +1314,12 @@ Reset of one router
 A router reset while its neighbours run loses every flit it holds. Its
 neighbours see its link outputs and credit returns go low. To bring it back:
 
-#. Every core stops after one common release of step t, and software waits
-   until no remote access is in flight, so VC2 is empty.
+#. Every core stops after one common release of step t. Software waits until
+   no remote access is ``busy`` and the router to be reset holds no tag. It
+   frees held tags of that router with a fence (Remote access), or resets the
+   router within a quiesce instead. The reset clears the held tags, so a late
+   response that reached the router after it could otherwise complete a new
+   read with stale data.
 #. Every router of the reset router's row and column disables its ports in
    those rings. This clears every critical bubble of those rings.
 #. The router is reset and programmed again, and its ``FLUSH.PARITY`` is set
@@ -1338,6 +1388,15 @@ A ring in which every tile meets the rule never circles a flit, so every ring
 that can hold a circling flit contains a tile that is corrected. Remote reads
 that were dropped or removed end with ``timeout`` or were aborted in step 1,
 and software repeats the writes that it cannot confirm with a fencing read.
+
+The procedure frees no tag. Reads whose flits were removed keep their tags
+held, and so do reads whose late responses are still on their way, a read of a
+tile by itself included, because its flits use no torus port and are never
+removed. Software frees these tags afterwards as described in Remote access. A
+fence serves for a read whose paths contain no corrected tile. For a read whose
+path passes a corrected tile only a quiesce serves, so software that needs
+those tags back disables every torus port in step 2, not only those of the
+rings, and makes the reads of the quiesce and the frees between steps 3 and 4.
 
 Conflicts
 ---------

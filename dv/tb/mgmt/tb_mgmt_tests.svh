@@ -225,11 +225,23 @@
     solo_expect(RegRemoteStatus, StatusBusy, 32'hFF, "read in flight");
     solo_write(RegRemoteCmd, 32'h1, 4'hF, 1, "start while busy");
     solo_write(RegRemoteCmd, 32'h6, 4'hF, 0, "abort and start");
-    solo_expect(RegRemoteStatus, StatusBusy, 32'hFF, "abort and start");
+    solo_expect(RegRemoteStatus, StatusBusy | 32'h10, 32'hFF, "abort and start");
     solo_write(RegRemoteCmd, 32'h4, 4'hF, 0, "abort");
     solo_expect(RegRemoteStatus, 0, 32'h01, "abort");
-    solo_expect(RegRemoteStatus, 0, 32'hF0, "abort frees tags");
+    solo_expect(RegRemoteStatus, 32'h30, 32'hF0, "abort holds the tags of both reads");
     solo_expect(RegErrCount + ErrUndeliverable, 2, '1, "reads through a disabled port");
+
+    // Free by mask. Both reads were dropped here and every port is disabled,
+    // so no response can come.
+    solo_write(RegRemoteCmd, 32'h8, 4'hF, 0, "bit 3");
+    solo_expect(RegRemoteStatus, 32'h30, 32'hF0, "bit 3 frees nothing");
+    solo_write(RegRemoteCmd, 32'h10, 4'b1110, 0, "free without strobe 0");
+    solo_expect(RegRemoteStatus, 32'h30, 32'hF0, "free without strobe 0");
+    solo_write(RegRemoteCmd, 32'h50, 4'hF, 0, "free tags 0 and 2");
+    solo_expect(RegRemoteStatus, 32'h20, 32'hF0, "free tags 0 and 2");
+    solo_expect(RegRemoteCmd, 0, '1, "REMOTE_CMD reads as 0");
+    solo_write(RegRemoteCmd, 32'hF0, 4'hF, 0, "free all");
+    solo_expect(RegRemoteStatus, 0, 32'hFF, "free all");
   endtask
 
   //--------------------------------------------------------------------------
@@ -648,6 +660,10 @@
     int other;
     int held_tag;
     longint sent_before;
+    logic [31:0] held_before;
+    logic [31:0] held_after;
+    logic [31:0] strays_before;
+    logic [31:0] strays_after;
     logic [31:0] data;
     logic [31:0] status;
     prepare_torus(4, 4);
@@ -694,19 +710,290 @@
     wait_cycles(30);
     if (vc2_sent[requester] != sent_before)
       fail(tile_name(requester), "the refused read sent a flit");
+    // Abort frees no tag. A tag may only clear between the two status reads
+    // by a late response, and strays are read before and after them.
+    tile_read(requester, RegErrCount + ErrStrayResponse, strays_before);
+    tile_read(requester, RegRemoteStatus, held_before);
     tile_write(requester, RegRemoteCmd, 32'h4);
-    tile_expect(requester, RegRemoteStatus, 0, 32'hF1, "abort");
+    tile_read(requester, RegRemoteStatus, held_after);
+    tile_read(requester, RegErrCount + ErrStrayResponse, strays_after);
+    if (held_before[7:4] == 0 || (held_after[7:4] & ~held_before[7:4]) != 0 ||
+        $countones(held_before[7:4] & ~held_after[7:4]) > strays_after - strays_before)
+      fail(tile_name(requester), $sformatf("abort: tags 0x%0h held before and 0x%0h after, with %0d late responses between",
+                                           held_before[7:4], held_after[7:4], strays_after - strays_before));
 
-    // The four late responses are stray now
+    // The four late responses are stray and free their tags
     wait_cycles(400);
-    tile_expect(requester, RegErrCount + ErrStrayResponse, 5, '1, "late responses after abort");
+    tile_expect(requester, RegErrCount + ErrStrayResponse, 5, '1, "late responses");
+    tile_expect(requester, RegRemoteStatus, 0, 32'hF0, "tags after the late responses");
     tile_write(requester, RegRemoteTimeout, 32'h10000);
     remote_access(requester, 1, 3, 0, RegPosition, '0, data, status);
     if (status !== StatusDone || data[15:0] !== 16'h0003)
-      fail(tile_name(requester), $sformatf("read after abort returns 0x%08h with status 0x%02h",
+      fail(tile_name(requester), $sformatf("read after the late responses returns 0x%08h with status 0x%02h",
                                            data, status));
     extra_errors[requester][ErrStrayResponse] = 5;
     check_torus(0, "late_response");
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Late responses of aborted and timed-out reads at one router at (1,1)
+  //--------------------------------------------------------------------------
+
+  localparam int ReuseWord = 'h0AB;
+
+  task automatic reuse_setup();
+    solo_reset();
+    peer_east.arrivals.delete();
+    peer_west.arrivals.delete();
+    solo_write(RegPosition, 32'h0101);
+    solo_write(RegSize, 32'h0303);
+    solo_write(RegCredits, 32'h8888);
+    solo_write(RegPortEnable, 32'h3);
+    peer_east.start(8, 8, 0, 0);
+    peer_west.start(8, 8, 0, 0);
+    solo_write(RegCtrl, 1);
+    solo_write(RegRemoteTimeout, 0);
+  endtask
+
+  // (2,1) is one hop east and (0,1) one hop west, so a request leaves on that
+  // port and its response comes back in on it
+  function automatic int reuse_flits(bit east);
+    return east ? peer_east.arrivals.size() : peer_west.arrivals.size();
+  endfunction
+
+  // The first flit on the link after the seen ones is the request
+  task automatic reuse_request(bit east, int seen, flit_t expected, string what,
+                               output flit_t flit);
+    longint start = cycle;
+    flit_t mask = ftype(expected) == TypeRead ? ~64'h3 : '1;
+    while (reuse_flits(east) == seen && cycle - start < 200) @(posedge clk);
+    flit = '0;
+    if (reuse_flits(east) == seen) begin
+      fail("solo", $sformatf("%s: no request left %s", what, east ? "east" : "west"));
+      return;
+    end
+    flit = east ? peer_east.arrivals[seen].flit : peer_west.arrivals[seen].flit;
+    if ((flit & mask) !== (expected & mask))
+      fail("solo", $sformatf("%s: request 0x%016h, expected 0x%016h", what, flit, expected));
+  endtask
+
+  // Starts a read and returns the tag its request carries
+  task automatic reuse_read(int dest_x, int word, string what, output int tag);
+    flit_t flit;
+    int seen = reuse_flits(dest_x == 2);
+    solo_write(RegRemoteDest, 32'(dest_x) | 32'h100);
+    solo_write(RegRemoteAddr, 32'(word));
+    solo_write(RegRemoteCmd, 32'h2, 4'hF, 0, what);
+    reuse_request(dest_x == 2, seen, make_read(dest_x, 1, word, 1, 1, 0), what, flit);
+    tag = int'(flit[1:0]);
+  endtask
+
+  task automatic reuse_write(logic [31:0] data, string what);
+    flit_t flit;
+    logic [31:0] status;
+    int seen = reuse_flits(1);
+    solo_write(RegRemoteDest, 32'h0102);
+    solo_write(RegRemoteAddr, ReuseWord);
+    solo_write(RegRemoteWdata, data);
+    solo_write(RegRemoteCmd, 32'h1, 4'hF, 0, what);
+    reuse_request(1, seen, make_mgmt(TypeWrite, 2, 1, ReuseWord, 0, data), what, flit);
+    reuse_wait(status);
+    if (status[3:0] !== StatusDone)
+      fail("solo", $sformatf("%s: status 0x%02h, expected 0x02", what, status[3:0]));
+  endtask
+
+  function automatic void reuse_answer(bit east, int tag, int word, logic [31:0] data);
+    flit_t flit = make_mgmt(TypeResponse + tag, 1, 1, word, 0, data);
+    if (east) peer_east.send(2, flit);
+    else peer_west.send(2, flit);
+  endfunction
+
+  task automatic reuse_wait(output logic [31:0] status);
+    longint start = cycle;
+    do solo_read(RegRemoteStatus, status); while (status[0] && cycle - start < 500);
+  endtask
+
+  // Three reads of (0,1), each answered at once, use up the other tags
+  task automatic reuse_other_reads(string what);
+    for (int i = 0; i < 3; i++) begin
+      int tag;
+      logic [31:0] status;
+      logic [31:0] value = 32'h0D20_0000 + 32'(i);
+      reuse_read(0, RegPosition, what, tag);
+      reuse_answer(0, tag, RegPosition, value);
+      reuse_wait(status);
+      if (status[3:0] !== StatusDone)
+        fail("solo", $sformatf("%s: read %0d of (0,1) ends with status 0x%02h", what, i,
+                               status[7:0]));
+      solo_expect(RegRemoteRdata, value, '1, what);
+    end
+  endtask
+
+  // Read "old" of word 0x0AB of (2,1) was abandoned. Software writes the word
+  // and reads it back with a fencing read, and (2,1) answers the old read
+  // (old data) and then the fencing read (new data). The old response arrives
+  // while the fencing read waits and must be dropped as stray.
+  task automatic reuse_fence(int old_tag, logic [31:0] old_data, logic [31:0] new_data,
+                             int strays_before, string what);
+    int tag;
+    logic [31:0] mid_status;
+    logic [31:0] end_status;
+    logic [31:0] rdata;
+    logic [31:0] strays_mid;
+    logic [31:0] strays_end;
+    reuse_write(new_data, what);
+    reuse_read(2, ReuseWord, what, tag);
+    reuse_answer(1, old_tag, ReuseWord, old_data);
+    wait_cycles(40);
+    solo_read(RegRemoteStatus, mid_status);
+    solo_read(RegErrCount + ErrStrayResponse, strays_mid);
+    reuse_answer(1, tag, ReuseWord, new_data);
+    reuse_wait(end_status);
+    solo_read(RegRemoteRdata, rdata);
+    wait_cycles(10);
+    solo_read(RegErrCount + ErrStrayResponse, strays_end);
+    $display("%s: old read tag %0d, fencing read tag %0d, status 0x%02h after the old response and 0x%02h at the end, REMOTE_RDATA 0x%08h, STRAY_RESPONSE %0d then %0d",
+             what, old_tag, tag, mid_status[7:0], end_status[7:0], rdata, strays_mid, strays_end);
+
+    if (rdata !== new_data)
+      fail("solo", $sformatf("%s: fencing read returns 0x%08h, expected 0x%08h", what, rdata,
+                             new_data));
+    if (mid_status[7:0] !== StatusBusy)
+      fail("solo", $sformatf("%s: status 0x%02h after the old read's response, expected 0x01",
+                             what, mid_status[7:0]));
+    if (tag == old_tag)
+      fail("solo", $sformatf("%s: fencing read took tag %0d, still held by the old read", what,
+                             tag));
+    if (strays_mid !== 32'(strays_before + 1) || strays_end !== 32'(strays_before + 1))
+      fail("solo", $sformatf("%s: STRAY_RESPONSE %0d after the old response and %0d at the end, expected %0d",
+                             what, strays_mid, strays_end, strays_before + 1));
+    if (end_status[7:0] !== StatusDone)
+      fail("solo", $sformatf("%s: fencing read ends with status 0x%02h, expected 0x02", what,
+                             end_status[7:0]));
+  endtask
+
+  // Four reads of (0,1): one must take the freed tag and none the held one
+  task automatic reuse_check_tags(int freed, int held, string what);
+    bit taken = 0;
+    for (int i = 0; i < 4; i++) begin
+      int tag;
+      logic [31:0] status;
+      reuse_read(0, RegPosition, what, tag);
+      reuse_answer(0, tag, RegPosition, 32'h0D30_0000 + 32'(i));
+      reuse_wait(status);
+      if (status[3:0] !== StatusDone)
+        fail("solo", $sformatf("%s: read %0d of (0,1) ends with status 0x%02h", what, i,
+                               status[7:0]));
+      if (tag == held) fail("solo", $sformatf("%s: a read took held tag %0d", what, tag));
+      if (tag == freed) taken = 1;
+    end
+    if (!taken) fail("solo", $sformatf("%s: no read took freed tag %0d", what, freed));
+  endtask
+
+  // Read of (1,0), one hop south, answered by the south peer
+  task automatic reuse_south_read(output int tag);
+    flit_t flit;
+    logic [31:0] status;
+    longint start = cycle;
+    int seen = peer_south.arrivals.size();
+    solo_write(RegRemoteDest, 32'h0001);
+    solo_write(RegRemoteAddr, RegId);
+    solo_write(RegRemoteCmd, 32'h2, 4'hF, 0, "read of (1,0)");
+    while (peer_south.arrivals.size() == seen && cycle - start < 200) @(posedge clk);
+    tag = -1;
+    if (peer_south.arrivals.size() == seen) begin
+      fail("solo", "read of (1,0): no request left south");
+      return;
+    end
+    flit = peer_south.arrivals[seen].flit;
+    if ((flit & ~64'h3) !== (make_read(1, 0, RegId, 1, 1, 0) & ~64'h3))
+      fail("solo", $sformatf("read of (1,0): request 0x%016h", flit));
+    tag = int'(flit[1:0]);
+    peer_south.send(2, make_mgmt(TypeResponse + tag, 1, 1, RegId, 0, IdValue));
+    reuse_wait(status);
+    if (status[3:0] !== StatusDone)
+      fail("solo", $sformatf("read of (1,0) ends with status 0x%02h", status[7:0]));
+  endtask
+
+  task automatic test_late_response_reuse();
+    int tag_a;
+    int tag_b;
+    int tag_g;
+    int tag_h;
+    int tag;
+    logic [31:0] status;
+    int expected[NumErrClasses] = '{default: 0};
+    reuse_setup();
+
+    // Read A, aborted while it waits, keeps its tag held
+    reuse_read(2, ReuseWord, "read A", tag_a);
+    solo_expect(RegRemoteStatus, StatusBusy, 32'hFF, "read A in flight");
+    solo_write(RegRemoteCmd, 32'h4, 4'hF, 0, "abort of read A");
+    solo_read(RegRemoteStatus, status);
+    reuse_other_reads("after the abort");
+    reuse_fence(tag_a, 32'h1111_1111, 32'h2222_2222, 0, "aborted read");
+    if (status[7:0] !== 8'(1 << (4 + tag_a)))
+      fail("solo", $sformatf("status 0x%02h after the abort of read A, expected tag %0d held",
+                             status[7:0], tag_a));
+    expected[ErrStrayResponse] = 1;
+
+    // Read B times out. A later abort frees nothing.
+    solo_write(RegRemoteTimeout, 40);
+    reuse_read(2, ReuseWord, "read B", tag_b);
+    reuse_wait(status);
+    if (status[7:0] !== (StatusDone | StatusTimeout | 8'(1 << (4 + tag_b))))
+      fail("solo", $sformatf("read B ends with status 0x%02h, expected a timeout with tag %0d held",
+                             status[7:0], tag_b));
+    solo_write(RegRemoteTimeout, 0);
+    solo_write(RegRemoteCmd, 32'h4, 4'hF, 0, "abort after the timeout");
+    solo_expect(RegRemoteStatus, StatusDone | StatusTimeout | 32'(1 << (4 + tag_b)), 32'hFF,
+                "abort after the timeout");
+    reuse_other_reads("after the timeout");
+    reuse_fence(tag_b, 32'h2222_2222, 32'h3333_3333, 1, "timed-out read");
+    expected[ErrStrayResponse] = 2;
+
+    // Read G to (1,0) is dropped at the disabled south port, and (2,1) never
+    // answers read H. Both time out and keep their tags.
+    solo_write(RegRemoteTimeout, 40);
+    solo_write(RegRemoteDest, 32'h0001);
+    solo_write(RegRemoteAddr, ReuseWord);
+    solo_write(RegRemoteCmd, 32'h2, 4'hF, 0, "read G");
+    reuse_wait(status);
+    tag_g = $clog2(int'(status[7:4]));
+    if (status[3:0] !== (StatusDone | StatusTimeout) || $countones(status[7:4]) != 1)
+      fail("solo", $sformatf("read G ends with status 0x%02h, expected a timeout with one tag held",
+                             status[7:0]));
+    expected[ErrUndeliverable] = 1;
+    reuse_read(2, ReuseWord, "read H", tag_h);
+    reuse_wait(status);
+    if (status[7:0] !== (StatusDone | StatusTimeout | 8'(1 << (4 + tag_g)) | 8'(1 << (4 + tag_h))))
+      fail("solo", $sformatf("read H ends with status 0x%02h, expected a timeout with tags %0d and %0d held",
+                             status[7:0], tag_g, tag_h));
+    solo_write(RegRemoteTimeout, 0);
+
+    // A completed read of (2,1) fences H, so its tag alone is freed
+    reuse_read(2, RegId, "fencing read of (2,1)", tag);
+    reuse_answer(1, tag, RegId, IdValue);
+    reuse_wait(status);
+    if (status[3:0] !== StatusDone)
+      fail("solo", $sformatf("fencing read of (2,1) ends with status 0x%02h", status[7:0]));
+    solo_write(RegRemoteCmd, 32'h10 << tag_h, 4'hF, 0, "free of H's tag");
+    solo_expect(RegRemoteStatus, StatusDone | 32'(1 << (4 + tag_g)), 32'hFF, "free of H's tag");
+    reuse_check_tags(tag_h, tag_g, "after the free of H's tag");
+
+    // With the south port enabled, a completed read of (1,0) fences G
+    solo_write(RegPortEnable, 32'hB);
+    peer_south.start(8, 8, 0, 0);
+    reuse_south_read(tag);
+    solo_write(RegRemoteCmd, 32'h10 << tag_g, 4'hF, 0, "free of G's tag");
+    solo_expect(RegRemoteStatus, StatusDone, 32'hFF, "free of G's tag");
+    reuse_check_tags(tag_g, -1, "after the free of G's tag");
+
+    solo_settle();
+    solo_check_errors(expected, "late_response_reuse");
+    peer_east.check_quiet();
+    peer_west.check_quiet();
+    peer_south.check_quiet();
   endtask
 
   //--------------------------------------------------------------------------

@@ -385,7 +385,54 @@ are ``bench.test`` as listed in ``dv/tests.list``.
        dropped at the bad tile in quiesces, one after each batch of at most
        three such reads per source and the last one with the position
        corrected. The management checker asserts that no read completes whose
-       tag was held when it started.
+       tag was held when it started. On the tree before the fix,
+       ``mgmt.late_response_reuse`` failed in its first part, with E
+       completing on A's response with 0x11111111.
+   * - S15
+     - The management checker required ``pwdata`` to stay stable in every APB
+       access with wait states, reads included. A read of table word 0x403
+       whose requester changes ``pwdata`` in its wait states, which APB4
+       allows because ``pwdata`` carries no meaning in a read, stopped the
+       simulation on ``a_requester_holds`` in the first wait state.
+     - Checker fault
+     - ``a_requester_holds`` holds ``pwdata`` stable in writes only. The
+       testbench's APB requester now changes ``pwdata`` in every cycle of a
+       read. The formal harness states no APB requester rule.
+     - ``router.apb_read_pwdata``, which stopped on the assertion before the
+       fix, and every test that reads registers through the APB requester
+   * - S16
+     - ``make pnr`` ran each block's flow with its failure reduced to a
+       printed line and then checked the reports found in the block's build
+       folder, which was never cleaned. A flow that stopped early after a
+       rerun left the sign-off report of an older layout in place, the check
+       passed that block, and the target exited 0.
+     - Sign-off escape
+     - Each block's build folder is deleted before its flow, so the check
+       reads only reports of this run, and a failed flow fails the target
+       after the check has run.
+     - ``make pnr`` of every block (README, "Measured results"). A dry run
+       with a flow that could not start printed ``FAIL flow`` and made the
+       target fail.
+   * - S17
+     - The router pins had a minimum input delay of 50 ps and a minimum output
+       delay of 50 ps. Both ends of a torus link are this router, so the
+       receiver assumed that a link input changes no earlier than 50 ps after
+       its clock edge, while the sender was only checked to change its output
+       no earlier than 40 ps before its own edge. A hold failure on any link
+       wire would have passed sign-off. The same gap was inside the router,
+       where a block input assumed 15 ps and the driving block was checked
+       against 0 ps less 10 ps of hold uncertainty. The maximum delays had the
+       same fault on the link pins, where the receiver assumed arrival by
+       500 ps and the sender was checked against 2,000 ps.
+     - Hold failure in silicon
+     - Every driver is checked for what its receiver assumes. Block outputs
+       get a minimum output delay of -15 ps. The interface specification
+       states a skew of at most 25 ps between the clock pins of neighbouring
+       tiles, and the link outputs get a minimum output delay of -75 ps and a
+       maximum of 2,025 ps (stable 475 ps after the edge). The core and APB
+       pins keep 500 ps maximum and get the same minimum.
+     - ``make pnr`` of every block under the new constraints (README,
+       "Measured results")
 
 Review of the two-stage allocation
 ----------------------------------

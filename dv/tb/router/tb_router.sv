@@ -689,6 +689,7 @@ module tb_router;
     `include "tb_router_vc2_reserve.svh"
     `include "tb_router_lru.svh"
     `include "tb_router_owed.svh"
+    `include "tb_router_credit_loop.svh"
   endclass
 
   router_env env = new;

@@ -1402,6 +1402,7 @@ task automatic run_test(string name);
     "vc2_reserve_cases": test_vc2_reserve_cases();
     "lru_all_requesters": test_lru_all_requesters();
     "owed_starvation": test_owed_starvation();
+    "one_credit_loop": test_one_credit_loop();
     default: fail("tb", {"unknown test ", name});
   endcase
 endtask

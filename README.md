@@ -258,6 +258,18 @@ issues.
 Each line is an open item with its reason. A test listed as known stays in
 the suite, and `make ci` lists it without counting it.
 
+- `router.one_credit_loop` fails on this tree and is listed as known. With one
+  initial credit a waiting flit must be on the link three cycles after the
+  credit pulse it waits for ("Torus links" in the specification), but from
+  the third flit on, while both banks of the input hold flits, each leaves
+  four cycles after its pulse. In the cycle
+  of a grant the input stage still sees the old credit, so the other bank
+  nominates its slot, misses and holds it, and its held nomination in the
+  cycle of the next grant makes it owed. When the credit comes back, the
+  input stage gives the output to the first bank by the entry order, and the
+  owed bank keeps that nomination out. In the seed-1 run, 9 of 11, 9 of 11,
+  10 of 23 and 10 of 15 waiting spikes of the test's four cases were one cycle
+  late.
 - The synthesis with the slice hierarchy kept misses its +250 ps target, with
   a worst setup slack of +172.8 ps at the slow corner (`make synth-slices`).
   Two attempts were made. The first left +188 ps on a path from an input

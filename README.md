@@ -269,7 +269,12 @@ the suite, and `make ci` lists it without counting it.
   input stage gives the output to the first bank by the entry order, and the
   owed bank keeps that nomination out. In the seed-1 run, 9 of 11, 9 of 11,
   10 of 23 and 10 of 15 waiting spikes of the test's four cases were one cycle
-  late.
+  late. The mend is not in this version. A clash rule that gives the output to
+  the bank the output stage serves first was worked out, but it leaves the
+  same lost cycle where the two banks' top pairs cross between two one-credit
+  outputs (multicast trees to east and north, one bank holding a slot for
+  each), and it breaks the step fact that `formal-progress-in` proves, so it
+  was not built.
 - The synthesis with the slice hierarchy kept misses its +250 ps target, with
   a worst setup slack of +172.8 ps at the slow corner (`make synth-slices`).
   Two attempts were made. The first left +188 ps on a path from an input

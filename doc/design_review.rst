@@ -790,6 +790,23 @@ independent review of the progress argument.
        stayed silent, because its count restarts on any grant to the bank in
        the group. With the fix slot 0 left at cycle 17. The schedule is the
        test ``mc_alloc.local_pool_starvation`` of the allocator testbench.
+   * - P16
+     - With one initial credit a flit that waits for a credit must be on the
+       link three cycles after the pulse. The local input of (1,1) sends
+       spikes of a tree to east only, and the neighbour returns each credit
+       three cycles after the flit. In the cycle of a grant the input stage
+       still sees the old count, so the other bank nominates its slot for
+       east, misses and holds it, and its held nomination in the cycle of the
+       next grant makes it owed. When the credit comes back the entry order
+       gives east to the first bank, whose nomination the owed bank keeps out,
+       and from the third spike on each leaves four cycles after its pulse.
+     - Lost throughput on one-credit links
+     - None in this version (README, known issues). A rule that gives the
+       clash to the bank the output stage serves first leaves the same lost
+       cycle where the two banks' top pairs cross between two one-credit
+       outputs, and breaks the step fact of ``formal-progress-in``.
+     - ``router.one_credit_loop``, listed as known, fails in all four of its
+       cases
 
 Formal proofs
 -------------

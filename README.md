@@ -213,30 +213,25 @@ by the make target named beside it.
 
 Block layouts, each from `make pnr BLOCK=<block>` and read by `make pnr-check`
 (slack in ps against the block's budgets in the SDC, cells without fillers and
-tap cells, area of the die). Each block was laid out from a commit whose
-synthesized RTL of that block is the same as this tree's: the input slices
-from 1d02c82, the output and local slices from 297d532, and the flush unit and
-management unit from f79c72e (only checkers, cover modules and new package
-items of theirs changed after it).
+tap cells, area of the die), all under the constraints of this tree. Each
+block was laid out from the commit in its row, whose synthesized RTL and
+constraints of that block are those of this tree: the output slice, local
+slice and flush unit from fa908f0, the input slices from e0f8e8e (only the
+management unit, checkers and tests changed after it), and the management unit
+from 326a617 (only its checker changed after it).
 
 | Block | Commit | Cells | Macros | Area (um2) | WC setup | BC setup | WC hold | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `fa_input_slice` (east, with its three macros) | 1d02c82 | 17,321 | 3 | 11,776 | +15.6 | +95.3 | +40.0 | +20.8 | 0 | 0 |
-| `fa_input_slice_local` (with its three macros) | 1d02c82 | 18,317 | 3 | 11,776 | +12.7 | +95.5 | +41.8 | +22.2 | 0 | 0 |
-| `fa_output_slice` (east) | 297d532 | 2,761 | 0 | 2,107 | +40.7 | +188.8 | +32.1 | +29.4 | 0 | 0 |
-| `fa_local_slice` | 297d532 | 4,619 | 0 | 2,592 | +101.1 | +209.0 | +39.4 | +23.3 | 0 | 0 |
-| `fa_flush_unit` | f79c72e | 690 | 0 | 217 | +51.4 | +168.3 | +34.9 | +19.7 | 0 | 0 |
-| `fa_mgmt` | f79c72e | 13,353 | 0 | 4,338 | +4.1 | +82.0 | +38.6 | +21.1 | 0 | 0 |
+| `fa_input_slice` (east, with its three macros) | e0f8e8e | 17,323 | 3 | 11,776 | +17.1 | +95.5 | +39.1 | +20.5 | 0 | 0 |
+| `fa_input_slice_local` (with its three macros) | e0f8e8e | 18,317 | 3 | 11,776 | +12.7 | +95.5 | +41.8 | +22.2 | 0 | 0 |
+| `fa_output_slice` (east) | fa908f0 | 2,761 | 0 | 2,107 | +40.7 | +188.8 | +32.1 | +29.4 | 0 | 0 |
+| `fa_local_slice` | fa908f0 | 4,668 | 0 | 2,592 | +97.8 | +210.2 | +39.8 | +22.3 | 0 | 0 |
+| `fa_flush_unit` | fa908f0 | 690 | 0 | 217 | +51.4 | +168.3 | +34.9 | +19.7 | 0 | 0 |
+| `fa_mgmt` | 326a617 | 12,929 | 0 | 4,243 | +6.3 | +81.5 | +50.8 | +24.3 | 0 | 0 |
 
-The east input slice had missed WC setup by 14.7 ps on the tree before the
-allocator of this one (commit 1873e2c, worst path from the header sideband
-register `head_q` to the `flush_src_pend_spike` output). Its budget for that
-output was then raised from 440 to 460 ps, the time at which the flush unit's
-own budget already takes those flags to arrive, and the local input slice's
-from 450 to 460 ps, so the flush unit's share is unchanged. The input slices
-took about 1 hour 40 minutes each on two threads of the 8-core machine, half
-an hour of it to the end of global routing, while bench builds and CI runs
-kept the machine at a load average of 12 to 20.
+The input slices took about 40 minutes each on three and four threads of the
+8-core machine, beside the other layouts, bench builds and a CI run at a load
+average of about 5 to 7.
 
 The coverage figures come from the `make coverage` run inside a `make ci` of
 commit 38b8716, which has the RTL and tests of this tree, held to six cores.
@@ -576,10 +571,11 @@ the suite, and `make ci` lists it without counting it.
   tree with the entering room hint, and the `nom_held` budgets are those of
   the `nom_urgent` flag it replaced. Neither has been measured again, and
   `make synth-slices` has not been run on the allocator of this tree. The
-  `flush_src_pend_spike` budgets of the input slices were set by hand to the
-  flush unit's own input time (see "Measured results").
-- The management unit passes WC setup by 4.1 ps only, and the input slices by
-  15.6 and 12.7 ps.
+  `flush_src_pend_spike` budgets of the input slices were set by hand to
+  460 ps, the flush unit's own input time for those flags, after the east
+  input slice had missed WC setup by 14.7 ps at 440 ps (see the SDC).
+- The management unit passes WC setup by 6.3 ps only, and the input slices by
+  17.1 and 12.7 ps.
 - The router's top-level assembly is not laid out, because the router, about
   88,000 cells with 15 macros, is past what a layout on these machines can
   take, and an assembly of the laid-out blocks with the flow's hierarchical
@@ -600,5 +596,5 @@ the suite, and `make ci` lists it without counting it.
   pin, which gives no credit for the clock tree that launches the neighbour's
   link register. Hold repair therefore pads
   every link input of an input slice on its way into the slot memory, whose
-  hold time is 50 ps, and the east input slice took 1,168 hold buffers at
+  hold time is 50 ps, and the east input slice took 1,240 hold buffers at
   clock tree synthesis (`make pnr`).

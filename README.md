@@ -94,19 +94,14 @@ including a `taskset` mask. The bench builds share one pool of make jobs, the
 tests run side by side, and the mutation rows run under one make whose job
 slots their rebuilds share. `make formal` runs at most three proofs at once,
 and no more than there are cores. Held to two cores with `taskset -c 0,1`,
-one run of `.ci/run` on a clean clone of commit 1c862f9 with an empty `HOME`
-took 78 minutes (4,678 s): lint and elaboration 1 minute, the bench builds
-16, the tests 8, `make formal` 3 and `make mutants` 50. It ended with
-`128 passed, 2 failed`, the two being `torus.reset_in_flight_ring2`, whose
-testbench did not yet predict flush tokens dropped at a disabled port, and
-the cover point `c_reset_ejection`, both fixed since. The other six cores were
-busy all the while with a second CI run, layouts and bench builds. The
-half-hour aim on eight cores has not been measured on a quiet machine. A
-`.ci/run` of the same commit held to six cores beside it took 62 minutes
-(3,746 s) at a load average of 12 to 20. After the two fixes, `make ci` of
-commit 38b8716, which has the code of this tree, held to six cores and
-reusing that run's build folder and compiler cache, ended with
-`130 passed, 0 failed` in 25 minutes (1,492 s).
+one run of `.ci/run` on a clean clone of commit b5279cf with an empty `HOME`
+took 77 minutes (4,638 s), of which `make mutants` took 47 (2,807 s), while
+layouts and bench builds ran on the other six cores at a load average of about
+5 to 7. It ended with `132 passed, 0 failed`, with the three seeds of
+`router.saturation_uniform` listed as known. After that commit only the known
+test `router.one_credit_loop` and documents were added, and no CI run was
+made of them. The half-hour aim on eight cores has not been measured on a
+quiet machine.
 
 The tests that take too long for every landing are kept in
 `dv/tests-long.list`, which `make test-long` runs on the same benches outside
@@ -203,10 +198,10 @@ by the make target named beside it.
 | Clock, ASAP7 slow corner, flat synthesis | 400 MHz (2.5 ns), no negative slack | worst setup slack +475.2 ps (APB address to `pslverr`), no negative slack, 88,243 cells, 30,667 um2, on the RTL of this tree | `make synth` |
 | Clock, ASAP7 slow corner, synthesis with the slice hierarchy kept | at least +250 ps worst setup slack | not met. +172.8 ps (see known issues) | `make synth-slices` |
 | Line coverage of the RTL | at least 90% | 98.9% (259 of 262 points) | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 96.9% (250 of 258 points) | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 96.5% (of 260 points) | `make coverage` |
 | Cover points of the test plan | every point hit | 139 of 139 hit | `make coverage` |
 | Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved, reachability covers reached. The progress facts of the input stage (`formal-progress-in`, depth 2) and of the output stages (`formal-progress-out`, depth 4) proved, both with local-to-local traffic. The count of cycles itself is asserted in simulation only, and the argument gives no bound for VC2 (see known issues) | `make formal` |
-| Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 33 rows: 29 killed, 2 proved equivalent by eqy (M11, M28), 2 waived (M09, M43, see known issues), in the two-core run of commit 1c862f9 | `make mutants` |
+| Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 33 rows: 29 killed, 2 proved equivalent by eqy (M11, M28), 2 waived (M09, M43, see known issues), in the two-core run of commit b5279cf | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
 | Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met by all six blocks, each laid out from a commit with this tree's synthesized RTL of that block (table below) | `make pnr` |
@@ -233,8 +228,8 @@ The input slices took about 40 minutes each on three and four threads of the
 8-core machine, beside the other layouts, bench builds and a CI run at a load
 average of about 5 to 7.
 
-The coverage figures come from the `make coverage` run inside a `make ci` of
-commit 38b8716, which has the RTL and tests of this tree, held to six cores.
+The coverage figures come from the `make coverage` run inside the two-core
+`.ci/run` of commit b5279cf, which has the RTL of this tree.
 
 The synthesis figures have ideal clocks and no wire load. The line and branch
 figures count Verilator's points (a line point is a block of statements, a

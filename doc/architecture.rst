@@ -346,6 +346,42 @@ never starts a hold. Each nomination carries, per output, whether the slot is
 held for its group there (``held``). The output stage decides from that field
 alone, and so does the model.
 
+A bank leaves out a spike group of an output in which the output stage would
+keep its nomination out for the other bank of the same input. Each output
+stage tells every input, per bank and spike group, whether the input's other
+bank is owed in that group and above this bank in the group's requester
+arbiter (``keep``, decoded from the output stage's registers alone). While
+that is so and the other bank's nomination now at the output does not name
+the group, the input stage offers none of the bank's slots in that group at
+that output, and the bank takes its candidates elsewhere. Its hold, if it has
+one, stays. Such a nomination would have been kept out on arrival. In a spike
+group both banks of an input have room in the same cycles. An owed flag that
+is not yet armed is armed in the next cycle unless its requester is granted
+in the group, and only a grant in the group changes the order of the two
+banks there or clears the flag, which takes a nomination of the other bank
+that names the group. When the other bank's nomination now at the output
+does name the group, it may be granted, and the bank keeps its candidates.
+VC2 groups are never left out: the two banks of an input never both have a
+VC2 candidate, and at the local output a response needs no room where a
+request does.
+
+Without this rule the arbiter of a clash could give an output to the bank that
+its owed sibling keeps out, and the output then granted nothing in that cycle.
+On a link with one credit that cost a cycle in every credit loop (design
+review P16). The local input of (1, 1) sends spikes of a tree to east only,
+east has one VC0 credit, and the neighbour returns it three cycles after each
+flit. In the cycle of a grant the input stage still sees the old count, so
+the other bank nominates on it, misses and holds its slot. Its held
+nomination misses again in the cycle after the next grant, which makes it
+owed, and the entry order then gave east at each returned credit to the bank
+that the owed one keeps out. With the rule that bank offers nothing at east
+while its sibling is owed above it, the owed bank nominates alone and is
+granted, and every waiting flit is on the link three cycles after the pulse
+that frees its credit. The rule removes the kept branch from every
+nomination of the bank, not only from a clash, so it also holds when the
+banks' slots are multicast and their top pairs cross between two outputs
+with one credit each, bank 0 owed at one and bank 1 at the other.
+
 Output stage
 ~~~~~~~~~~~~
 
@@ -379,6 +415,12 @@ other outputs can ask only in the cycle after another input took the credit,
 and that can repeat for ever, and grants to other inputs can keep moving its
 group below the others.
 
+The output stage also tells every input, per bank and spike group, whether
+the input's other bank is owed in the group and above the bank in the group's
+requester arbiter (``keep``). It is decoded from the owed flags and the
+arbiter's registers only, and the input stage uses it to leave that group out
+("Input stage").
+
 On VC2 an entering flit also has room on the credit that a mark handoff
 reserves for the entering flits (design review P14). The owed rule relies on
 that credit, as "Progress bound" explains.
@@ -402,7 +444,7 @@ arrive with it. The facts below leave out the cycles whose nomination would
 meet a flush token or release marker at the output in the next cycle, and we
 add the cost of those afterwards, so the last column of the table counts
 every cycle with room. In a spike group every requester has room in the same
-cycles. The bound follows from four facts.
+cycles. The bound follows from five facts.
 
 * A bank with a candidate in a pair nominates that pair within M of the
   cycles in which it has one. In each such cycle the bank either nominates
@@ -446,8 +488,20 @@ cycles. The bound follows from four facts.
   G - 1 others, G being the bank's slots that can be in the group. A start of
   a hold sets the pointer back by one slot, to just past the held slot, so
   the pointer takes at most 2 G nominations of the pair to come round, and
-  each hold at most (K + J) M cycles more. Every branch therefore leaves
-  within N = G (K + J + 2) M of its cycles with room.
+  each hold at most (K + J) M cycles more, G (K + J + 2) M cycles in all.
+* A branch has room and no candidate only while the input stage leaves its
+  group out for the other bank of its input, which is then owed in the group
+  and above our bank. The other bank is owed there only while it holds a
+  slot in the group: the flag is set by a held nomination, and the hold ends
+  only by the grant that clears the flag or by a removal, which we rule out.
+  That held branch has room whenever ours does, and its own group is not
+  left out, because our bank is below it. Each such stretch therefore ends
+  within (K + J) M of our cycles with room, the bound of that hold, and the
+  other bank is then below ours. It rises above ours again only when our bank
+  is granted in the group, which happens at most G - 1 times before our
+  branch leaves, once for each other slot that the pointer reaches first. So
+  there are at most G stretches, and every branch leaves within
+  N = G (2 K + 2 J + 2) M of its cycles with room.
 
 A spike holds back the token of its parity on its own output channel. While a
 spike branch waits at a torus output, at most three tokens can take that
@@ -463,10 +517,10 @@ is why the count assumes none. The last column counts these cycles as well.
 =====================  ===  ===  ===  ===  ===  ===  ===  ======  ===========
 Build, output          P    V    R    G    M    K    J    N       With tokens
 =====================  ===  ===  ===  ===  ===  ===  ===  ======  ===========
-Shipped, torus output  5    3    8    8    54   36   35   31,536  31,755
-Shipped, local output  5    2    10   8    54   33   36   30,672  30,781
-Reduced, torus output  3    3    4    2    30   20   15   2,220   2,343
-Reduced, local output  3    2    6    2    30   21   20   2,580   2,641
+Shipped, torus output  5    3    8    8    54   36   35   62,208  62,427
+Shipped, local output  5    2    10   8    54   33   36   60,480  60,589
+Reduced, torus output  3    3    4    2    30   20   15   4,320   4,443
+Reduced, local output  3    2    6    2    30   21   20   5,040   5,101
 =====================  ===  ===  ===  ===  ===  ===  ===  ======  ===========
 
 The reduced build is the one of the formal proofs (east, west and local, 2
@@ -483,7 +537,7 @@ takes both pools), so G is a bank's share of two pools.
 In simulation ``a_progress_bound`` of ``fa_alloc_in_chk`` counts every cycle
 with room of every pending branch as the input stage sees it, token and marker
 cycles included, and fires when a count reaches ``ProgressBound``, which is
-31,755, the largest shipped figure of the last column. The same limit applies
+62,427, the largest shipped figure of the last column. The same limit applies
 at every output and in both builds, and to VC2 branches too, although no bound
 follows for VC2 (see the open cases below), so a failure on a VC2 branch can
 be one of those cases and not a fault of the allocator.

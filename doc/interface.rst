@@ -830,9 +830,11 @@ any source and destination. The guarantees that hold under contention are:
 * Every output grants the requester (one bank of one input) that has gone
   longest without a grant in the chosen group, and the group that has gone
   longest among those with a requester, except that a requester owed after a
-  miss of its held slot is served before those below it. A pending spike
-  branch leaves within 31,755 of its cycles with room at a torus output and
-  30,781 at the local output (2,343 and 2,641 in the reduced build of the
+  miss of its held slot is served before those below it. An input does not
+  nominate a bank's slots in a spike group in which the output would keep
+  them out for the input's other, owed bank. A pending spike
+  branch leaves within 62,427 of its cycles with room at a torus output and
+  60,589 at the local output (4,443 and 5,101 in the reduced build of the
   proofs), provided that no port is disabled and ``FLUSH.PARITY`` is not
   written while it waits. Room is taken as the input stage sees it, the count
   starts in the cycle in which the slot is routed, and it includes the cycles

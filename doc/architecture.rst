@@ -293,8 +293,10 @@ Input stage
 
 The input stage of each input works in cycle 1 (``fa_alloc_in``, in the input
 slice). Its candidates are the routed slots with a pending branch that has
-room, including the slot routed in this cycle. Room here is read from the
-ports' registers and queue counts, so it may be one grant out of date.
+room, including the slot routed in this cycle, except in a group that holds
+another slot or that is left out for the other bank (both described below).
+Room here is read from the ports' registers and queue counts, so it may be one
+grant out of date.
 
 Each bank keeps one arbiter over its (output, group) pairs. The input stage
 uses the groups of the output stages, so a torus output has three pairs and the
@@ -315,8 +317,8 @@ top pair among the outputs that the first bank's nomination leaves, and at
 each nomination the entry of the nominated pair moves below the others in its
 output's arbiter. When the two top pairs are at different outputs, bank 0
 leaves the output of bank 1's pair out of its branches and bank 1 leaves out
-the branches of bank 0, so a bank is kept off its own pair only by a clash on
-that pair's output.
+the branches of bank 0, so a bank with a candidate in its pair is kept off it
+only by a clash on that pair's output.
 
 We first had a bank order register that swapped whenever the first bank took
 an output the second bank wanted. It does not bound the wait. A bank whose
@@ -352,35 +354,50 @@ stage tells every input, per bank and spike group, whether the input's other
 bank is owed in that group and above this bank in the group's requester
 arbiter (``keep``, decoded from the output stage's registers alone). While
 that is so and the other bank's nomination now at the output does not name
-the group, the input stage offers none of the bank's slots in that group at
-that output, and the bank takes its candidates elsewhere. Its hold, if it has
-one, stays. Such a nomination would have been kept out on arrival. In a spike
-group both banks of an input have room in the same cycles. An owed flag that
-is not yet armed is armed in the next cycle unless its requester is granted
-in the group, and only a grant in the group changes the order of the two
-banks there or clears the flag, which takes a nomination of the other bank
-that names the group. When the other bank's nomination now at the output
-does name the group, it may be granted, and the bank keeps its candidates.
-VC2 groups are never left out: the two banks of an input never both have a
-VC2 candidate, and at the local output a response needs no room where a
-request does.
+the group, the bank has no candidate in that group at that output, and a
+multicast slot that it nominates for another pair carries no branch there.
+Its hold, if it has one, stays. In a spike group both banks of an input have
+room in the same cycles. An owed flag that is not yet armed is armed in the
+next cycle unless its requester is granted in the group or its input or the
+output is disabled, and only a grant in the group changes the order of the
+two banks there. A grant of the other bank needs its nomination to name the
+group. So a nomination that the rule leaves out would have been kept out on
+arrival if the branch still had room then, and would have missed for want of
+room otherwise. In that second case a held nomination would have made our
+bank owed, which the rule avoids. That costs nothing, because every requester
+below our bank is also below the armed sibling. VC2 groups are never left
+out: the two banks of an input never both have a VC2 candidate, and at the
+local output a response needs no room where a request does.
+
+Two outcomes that the input stage cannot know when it chooses can still keep
+a bank out for its sibling in the next cycle, each costing that group at most
+one cycle. The sibling's nomination at the output may name the group and not
+be granted (a token or marker takes the output, the group loses, or a
+requester above the sibling wins), so the group stayed open and the sibling
+is still owed. Our bank's own nomination may be granted in the group, which
+puts an owed sibling above it. ``a_sibling_foreseen`` of ``fa_alloc_grant_chk``
+asserts that a bank is kept out by its sibling only after one of these.
 
 Without this rule the arbiter of a clash could give an output to the bank that
-its owed sibling keeps out, and the output then granted nothing in that cycle.
-On a link with one credit that cost a cycle in every credit loop (design
-review P16). The local input of (1, 1) sends spikes of a tree to east only,
-east has one VC0 credit, and the neighbour returns it three cycles after each
-flit. In the cycle of a grant the input stage still sees the old count, so
-the other bank nominates on it, misses and holds its slot. Its held
-nomination misses again in the cycle after the next grant, which makes it
-owed, and the entry order then gave east at each returned credit to the bank
-that the owed one keeps out. With the rule that bank offers nothing at east
-while its sibling is owed above it, the owed bank nominates alone and is
-granted, and every waiting flit is on the link three cycles after the pulse
-that frees its credit. The rule removes the kept branch from every
-nomination of the bank, not only from a clash, so it also holds when the
-banks' slots are multicast and their top pairs cross between two outputs
-with one credit each, bank 0 owed at one and bank 1 at the other.
+its owed sibling keeps out, and when no requester above the sibling asked,
+the output granted nothing in that cycle. On a link with one credit that cost
+a cycle in every credit loop (design review P16). The local input of (1, 1)
+sends spikes of a tree to east only, east has one VC0 credit, and the
+neighbour returns it three cycles after each flit. In the cycle of a grant
+the input stage still sees the old count, so the other bank nominates on it,
+misses and holds its slot. Its held nomination misses again in the cycle
+after the next grant, which makes it owed, and the entry order then gave east
+at each returned credit to the bank that the owed one keeps out. With the
+rule that bank offers nothing at east while its sibling is owed above it, so
+the owed bank nominates alone and is granted three cycles after the pulse. In
+the cycle of that grant its nomination names east VC0, so the other bank may
+nominate on the old count, misses and holds, and at the next grant it becomes
+owed in turn. The banks take turns in this way, and every waiting flit is on
+the link three cycles after the pulse that frees its credit. The rule removes
+the kept branch from every nomination of the bank, not only from a clash, so
+it also holds when the banks' slots are multicast and their top pairs cross
+between two outputs with one credit each, bank 0 owed at one and bank 1 at
+the other.
 
 Output stage
 ~~~~~~~~~~~~
@@ -488,20 +505,33 @@ cycles. The bound follows from five facts.
   G - 1 others, G being the bank's slots that can be in the group. A start of
   a hold sets the pointer back by one slot, to just past the held slot, so
   the pointer takes at most 2 G nominations of the pair to come round, and
-  each hold at most (K + J) M cycles more, G (K + J + 2) M cycles in all.
-* A branch has room and no candidate only while the input stage leaves its
-  group out for the other bank of its input, which is then owed in the group
-  and above our bank. The other bank is owed there only while it holds a
-  slot in the group: the flag is set by a held nomination, and the hold ends
-  only by the grant that clears the flag or by a removal, which we rule out.
-  That held branch has room whenever ours does, and its own group is not
-  left out, because our bank is below it. Each such stretch therefore ends
-  within (K + J) M of our cycles with room, the bound of that hold, and the
-  other bank is then below ours. It rises above ours again only when our bank
-  is granted in the group, which happens at most G - 1 times before our
-  branch leaves, once for each other slot that the pointer reaches first. So
-  there are at most G stretches, and every branch leaves within
-  N = G (2 K + 2 J + 2) M of its cycles with room.
+  each hold at most (K + J) M cycles more, G (K + J + 2) M of the cycles in
+  which the bank has a candidate in the group or holds a slot there.
+* A bank whose branch has room has no candidate in the branch's group, apart
+  from the holds of fact 4, only while the group is left out for the other
+  bank of its input, which is then owed in the group and above our bank. The
+  other bank is owed there only while it holds a slot in the group, because
+  the flag is set by a held nomination and the hold ends only by the grant
+  that clears the flag or by a removal, which we rule out. That held branch
+  has room whenever ours does, and its own group is not left out, because our
+  bank is below it. Each such stretch therefore ends within (K + J) M of our
+  cycles with room, the bound of that hold, and the other bank is then below
+  ours. It rises above ours again only when our bank is granted in the group.
+  Outside our holds such a grant comes from a nomination of our pair, at most
+  2 G of them, or from a multicast slot nominated for one of the bank's P'
+  pairs at other outputs with a branch in our group. During a hold only the
+  held slot has a branch in the group, and its grant ends the hold, at most G
+  times. A pair at another output whose nomination carries a branch in our
+  group was chosen while our pair had a candidate, so it drops below our pair
+  and cannot carry such a branch again before our pair is nominated or a hold
+  ends. Between two of those 3 G events each of the P' pairs therefore gives
+  at most one grant, and there are at most 3 G + (3 G + 1) P' grants and one
+  stretch more. Every branch leaves within
+  N = G (K + J + 2) M + (3 G + 1) (P' + 1) (K + J) M of its cycles with room.
+  P' is the number of pairs of the local input at the other outputs, 11 at a
+  torus output and 12 at the local output in the shipped build, 5 and 6 in
+  the reduced one. The bound is far looser than the waits we see, because it
+  charges a whole hold of the other bank to every stretch.
 
 A spike holds back the token of its parity on its own output channel. While a
 spike branch waits at a torus output, at most three tokens can take that
@@ -514,14 +544,14 @@ cycles are added. A write of ``FLUSH.PARITY`` would clear the flush unit's
 sent marks and let another release through after the core's next token, which
 is why the count assumes none. The last column counts these cycles as well.
 
-=====================  ===  ===  ===  ===  ===  ===  ===  ======  ===========
-Build, output          P    V    R    G    M    K    J    N       With tokens
-=====================  ===  ===  ===  ===  ===  ===  ===  ======  ===========
-Shipped, torus output  5    3    8    8    54   36   35   62,208  62,427
-Shipped, local output  5    2    10   8    54   33   36   60,480  60,589
-Reduced, torus output  3    3    4    2    30   20   15   4,320   4,443
-Reduced, local output  3    2    6    2    30   21   20   5,040   5,101
-=====================  ===  ===  ===  ===  ===  ===  ===  ======  ===========
+=====================  ===  ===  ===  ===  ===  ===  ===  ===  =========  ===========
+Build, output          P    V    R    G    P'   M    K    J    N          With tokens
+=====================  ===  ===  ===  ===  ===  ===  ===  ===  =========  ===========
+Shipped, torus output  5    3    8    8    11   54   36   35   1,181,736  1,181,955
+Shipped, local output  5    2    10   8    12   54   33   36   1,241,622  1,241,731
+Reduced, torus output  3    3    4    2    5    30   20   15   46,320     46,443
+Reduced, local output  3    2    6    2    6    30   21   20   62,850     62,911
+=====================  ===  ===  ===  ===  ===  ===  ===  ===  =========  ===========
 
 The reduced build is the one of the formal proofs (east, west and local, 2
 slots per VC, so each bank has one slot per pool). R counts the requesters
@@ -537,7 +567,7 @@ takes both pools), so G is a bank's share of two pools.
 In simulation ``a_progress_bound`` of ``fa_alloc_in_chk`` counts every cycle
 with room of every pending branch as the input stage sees it, token and marker
 cycles included, and fires when a count reaches ``ProgressBound``, which is
-62,427, the largest shipped figure of the last column. The same limit applies
+1,241,731, the largest shipped figure of the last column. The same limit applies
 at every output and in both builds, and to VC2 branches too, although no bound
 follows for VC2 (see the open cases below), so a failure on a VC2 branch can
 be one of those cases and not a fault of the allocator.

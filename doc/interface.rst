@@ -805,6 +805,10 @@ The shipped rules, which the RTL follows, are:
   nothing in a cycle in which every requester that asks is kept out or a
   token or marker takes the output, and in every other cycle in which a
   requester asks it grants one.
+* A bank has no candidate in a spike group of an output while the output
+  reports that the other bank of its input is owed in the group and above it,
+  unless the other bank's nomination at the output in that cycle names the
+  group.
 * The slot leaves on every output that granted it in that cycle, and it is
   freed with its last branch. Slots of one VC freed in one cycle return their
   credits one per cycle.
@@ -830,12 +834,10 @@ any source and destination. The guarantees that hold under contention are:
 * Every output grants the requester (one bank of one input) that has gone
   longest without a grant in the chosen group, and the group that has gone
   longest among those with a requester, except that a requester owed after a
-  miss of its held slot is served before those below it. An input does not
-  nominate a bank's slots in a spike group in which the output would keep
-  them out for the input's other, owed bank. A pending spike
-  branch leaves within 62,427 of its cycles with room at a torus output and
-  60,589 at the local output (4,443 and 5,101 in the reduced build of the
-  proofs), provided that no port is disabled and ``FLUSH.PARITY`` is not
+  miss of its held slot is served before those below it. A pending spike
+  branch leaves within 1,181,955 of its cycles with room at a torus output
+  and 1,241,731 at the local output (46,443 and 62,911 in the reduced build
+  of the proofs), provided that no port is disabled and ``FLUSH.PARITY`` is not
   written while it waits. Room is taken as the input stage sees it, the count
   starts in the cycle in which the slot is routed, and it includes the cycles
   whose nomination meets a flush token or release marker at the output. A

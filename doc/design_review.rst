@@ -801,12 +801,20 @@ independent review of the progress argument.
        gives east to the first bank, whose nomination the owed bank keeps out,
        and from the third spike on each leaves four cycles after its pulse.
      - Lost throughput on one-credit links
-     - None in this version (README, known issues). A rule that gives the
-       clash to the bank the output stage serves first leaves the same lost
-       cycle where the two banks' top pairs cross between two one-credit
-       outputs, and breaks the step fact of ``formal-progress-in``.
-     - ``router.one_credit_loop``, listed as known, fails in all four of its
-       cases
+     - Each output stage sends every input, per bank and spike group, whether
+       the input's other bank is owed there and above it (``keep``), and the
+       input stage leaves that group out of the bank's candidates unless the
+       other bank's nomination at the output names it (architecture, "Input
+       stage"). The rule removes the kept branch from every nomination, so it
+       also covers crossing multicast slots. The progress bound gains a fifth
+       fact for the cycles left out, and N grows to 1,181,955 at a torus
+       output. A rule that gave the clash to the bank the output stage serves
+       first was dropped, because it left the lost cycle where the banks' top
+       pairs cross and broke the step fact of ``formal-progress-in``.
+     - ``router.one_credit_loop`` (four cases), ``a_keep_sound``,
+       ``a_keep_obeyed`` and ``a_sibling_foreseen`` of
+       ``fa_alloc_grant_chk`` in every simulation, ``formal-progress-in``
+       with ``keep`` free
 
 Formal proofs
 -------------

@@ -23,6 +23,7 @@ module fa_formal_alloc_in
     input logic                              mq_room_in,
     input logic [NumPorts-1:0]               grant_in,
     input logic [NumPorts-1:0]               mark_in,
+    input logic [NumPorts-1:0][NumBanks-1:0][Vc1:Vc0] keep_in,
 
     // Tracked bank and pair, held after the first cycle
     input logic                        sym_bank,
@@ -123,6 +124,10 @@ module fa_formal_alloc_in
     always_comb begin
       grant[o].grant         = '0;
       grant[o].grant[PortId] = grant_in[o];
+    end
+    always_comb begin
+      grant[o].keep         = '0;
+      grant[o].keep[PortId] = keep_in[o];
     end
     assign grant[o].mark = mark_in[o];
   end
@@ -301,7 +306,8 @@ module fa_formal_alloc_in
     if (rst_n) assume (sym_bank == sym_bank_q && sym_pair == sym_pair_q);
   end
 
-  // The tracked pair has a candidate in this cycle
+  // The tracked pair has a candidate in this cycle, unless its group is left
+  // out for the other bank
   logic has;
 
   always_comb begin
@@ -310,7 +316,7 @@ module fa_formal_alloc_in
       for (int o = 0; o < NumPorts; o++) begin
         for (int v = 0; v < NumVcs; v++) begin
           if (32'(sym_pair) == o * NumVcs + v && u_in.cand[2*k+sym_bank][o] &&
-              u_in.in_group[2*k+sym_bank][o][v]) begin
+              u_in.in_group[2*k+sym_bank][o][v] && !u_in.left_out[sym_bank][o][v]) begin
             has = 1'b1;
           end
         end

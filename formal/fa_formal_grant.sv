@@ -135,6 +135,7 @@ module fa_formal_grant
       assign out[o].mark_last    = 1'b0;
       assign grant[o].grant      = '0;
       assign grant[o].mark       = 1'b0;
+      assign grant[o].keep       = '0;
     end
   end
 

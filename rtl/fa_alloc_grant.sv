@@ -14,8 +14,8 @@ module fa_alloc_grant
     // groups in which every requester has room in the same cycles
     // verilator lint_off UNUSEDPARAM
     parameter int unsigned NumAsking = NumRequesters,
-    parameter logic [NumGroups-1:0] SharedRoom = '1,
     // verilator lint_on UNUSEDPARAM
+    parameter logic [NumGroups-1:0] SharedRoom = '1,
     // verilator lint_off VARHIDDEN
     parameter int unsigned SlotsPerVc = fa_pkg::SlotsPerVc,
     localparam int unsigned SlotWidth = $clog2(NumVcs * SlotsPerVc)
@@ -33,7 +33,8 @@ module fa_alloc_grant
     output logic [    NumGroups-1:0]                    group_grant,
     output logic [     NumPorts-1:0]                    input_grant,
     output logic                                        any_grant,
-    output logic [    FlitWidth-1:0]                    grant_flit
+    output logic [    FlitWidth-1:0]                    grant_flit,
+    output logic [    NumGroups-1:0][NumRequesters-1:0] keep
 );
 
   typedef logic [NumRequesters-1:0] req_vec_t;
@@ -166,6 +167,17 @@ module fa_alloc_grant
         owed_q[g]  <= (owed_q[g] | missed[g]) & ~won[g] & live;
         armed_q[g] <= owed_q[g] & ~won[g] & live;
       end
+    end
+  end
+
+  // Sibling keeps, registers only. In a group with shared room an owed bank
+  // above its sibling is armed by the next cycle unless it is granted now, so
+  // the input stage can leave the sibling's nomination out.
+  for (genvar g = 0; g < NumGroups; g++) begin : g_keep
+    for (genvar r = 0; r < NumRequesters; r++) begin : g_req
+      localparam int unsigned Sibling = r ^ 1;
+
+      assign keep[g][r] = SharedRoom[g] && owed_q[g][Sibling] && above[g][Sibling][r];
     end
   end
 

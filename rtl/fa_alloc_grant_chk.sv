@@ -23,7 +23,8 @@ module fa_alloc_grant_chk
     input logic                                        any_grant,
     input logic [NumRequesters-1:0]                    owed_q     [NumGroups],
     input logic [NumRequesters-1:0]                    armed_q    [NumGroups],
-    input logic [NumRequesters-1:0][NumRequesters-1:0] above      [NumGroups]
+    input logic [NumRequesters-1:0][NumRequesters-1:0] above      [NumGroups],
+    input logic [    NumGroups-1:0][NumRequesters-1:0] keep
 );
 
   // The architecture's bound on the misses of a held slot
@@ -74,6 +75,57 @@ module fa_alloc_grant_chk
     a_not_below_owed :
     assert property (@(posedge clk) disable iff (!rst_n)
         group_grant[g] |-> (granted & kept_out[g]) == '0);
+  end
+
+  // Sibling keeps. A keep whose sibling names no nomination in the group
+  // means that the sibling keeps the group from the bank in the next cycle,
+  // and the input stage then names no nomination of the bank there. A bank is
+  // kept out by its sibling only after a cycle in which the sibling named the
+  // group or the bank was granted there, outcomes the input stage cannot
+  // foresee.
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the groups with shared room are checked
+  logic [NumGroups-1:0][NumRequesters-1:0] sibling_out;
+  logic [NumGroups-1:0][NumRequesters-1:0] keep_due_q;
+  logic [NumGroups-1:0][NumRequesters-1:0] foreseen_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                    started_q;
+
+  always_comb begin
+    for (int g = 0; g < NumGroups; g++) begin
+      for (int r = 0; r < NumRequesters; r++) begin
+        sibling_out[g][r] = armed_q[g][r^1] && room[g][r^1] && above[g][r^1][r];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    started_q <= rst_n;
+    for (int g = 0; g < NumGroups; g++) begin
+      for (int r = 0; r < NumRequesters; r++) begin
+        keep_due_q[g][r] <= keep[g][r] && !named[g][r^1] && live[r];
+        foreseen_q[g][r] <= !rst_n || named[g][r^1] || (group_grant[g] && granted[r]);
+      end
+    end
+  end
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_keep
+    if (SharedRoom[g]) begin : g_shared
+      a_keep_sound :
+      assert property (@(posedge clk) disable iff (!rst_n || !started_q)
+          (keep_due_q[g] & room[g] & ~sibling_out[g]) == '0);
+
+      a_keep_obeyed :
+      assert property (@(posedge clk) disable iff (!rst_n || !started_q)
+          (keep_due_q[g] & named[g]) == '0);
+
+      a_sibling_foreseen :
+      assert property (@(posedge clk) disable iff (!rst_n || !started_q)
+          (named[g] & fresh & room[g] & sibling_out[g] & ~foreseen_q[g]) == '0);
+    end else begin : g_unshared
+      a_no_keep :
+      assert property (@(posedge clk) disable iff (!rst_n) keep[g] == '0);
+    end
   end
 
   // Misses of a held slot. A miss without room counts only when a send to
@@ -141,7 +193,8 @@ bind fa_alloc_grant fa_alloc_grant_chk #(
     .any_grant  (any_grant),
     .owed_q     (owed_q),
     .armed_q    (armed_q),
-    .above      (above)
+    .above      (above),
+    .keep       (keep)
 );
 
 // verilator coverage_on

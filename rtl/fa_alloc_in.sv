@@ -117,6 +117,7 @@ module fa_alloc_in
   logic                                   ej_room;
   logic                                   mq_room;
   port_vec_t                              granted;
+  logic      [NumPorts-1:0][NumBanks-1:0][Vc1:Vc0] keep;
 
   assign pend     = slot.pend;
   assign vc1      = slot.vc1;
@@ -133,6 +134,7 @@ module fa_alloc_in
   for (genvar o = 0; o < NumPorts; o++) begin : g_grant
     assign granted[o]    = grant[o].grant[PortId];
     assign grant_mark[o] = grant[o].mark;
+    assign keep[o]       = grant[o].keep[PortId];
   end
 
   // Room of a VC2 branch per output
@@ -195,8 +197,11 @@ module fa_alloc_in
   end
 
   // A held slot is the only candidate of its group, also for nominations of
-  // other pairs, so no other slot of the bank takes the group's grant
-  logic [NumSlots-1:0][NumPorts-1:0] offer;
+  // other pairs, so no other slot of the bank takes the group's grant. A
+  // spike group that the output keeps from the bank for its owed sibling
+  // offers nothing.
+  logic [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] left_out;
+  logic [NumSlots-1:0][NumPorts-1:0]              offer;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_offer
     localparam int unsigned B = s % NumBanks;
@@ -206,7 +211,8 @@ module fa_alloc_in
       logic [NumVcs-1:0] kept_off;
 
       for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-        assign kept_off[v] = in_group[s][o][v] && hold_q[B][o][v] && !held_pick_q[B][o][v][K];
+        assign kept_off[v] = in_group[s][o][v] &&
+            ((hold_q[B][o][v] && !held_pick_q[B][o][v][K]) || left_out[B][o][v]);
       end
 
       assign offer[s][o] = cand[s][o] && (kept_off == '0);
@@ -517,6 +523,33 @@ module fa_alloc_in
           end else if (nominated) begin
             ptr_mask_q[b][o][v] <= bank_vec_t'(mask_after(vec_t'(chosen_pick[b])));
           end
+        end
+      end
+    end
+  end
+
+  // Spike groups left out for the owed sibling. The sibling's nomination at
+  // the output may be granted in this cycle, which clears its flag, so a
+  // group that it names stays open.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_left_out
+    localparam int unsigned Sibling = 1 - b;
+
+    for (genvar o = 0; o < NumPorts; o++) begin : g_out
+      for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+        if (v == Vc2 || (o == PortLocal && v != Vc0)) begin : g_open
+          assign left_out[b][o][v] = 1'b0;
+        end else begin : g_spike
+          logic sibling_named;
+
+          if (o == PortLocal) begin : g_local
+            assign sibling_named = live[Sibling] && branch_q[Sibling][o] &&
+                pool_q[Sibling] != VcWidth'(Vc2);
+          end else begin : g_torus
+            assign sibling_named = live[Sibling] && branch_q[Sibling][o] &&
+                vc_q[Sibling][o] == VcWidth'(v);
+          end
+
+          assign left_out[b][o][v] = keep[o][b][v] && !sibling_named;
         end
       end
     end

@@ -17,7 +17,7 @@ module fa_alloc_in_chk
     // also cover the reduced one. Every pair is counted as live here, so the
     // pair limit is above the M of the architecture.
     parameter int unsigned PairBound = NumPairs * (NumVcs + 1),
-    parameter int unsigned ProgressBound = 31755
+    parameter int unsigned ProgressBound = 62427
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,6 +38,7 @@ module fa_alloc_in_chk
     input logic ej_room,
     input logic mq_room,
     input logic [NumPorts-1:0] granted,
+    input logic [NumPorts-1:0][NumBanks-1:0][Vc1:Vc0] keep,
     // verilator lint_off UNUSEDSIGNAL
     // Only the straight output's mark concerns a torus input
     input logic [NumPorts-1:0] grant_mark,
@@ -269,6 +270,29 @@ module fa_alloc_in_chk
     end
   endfunction
 
+  // Spike groups left out for the owed sibling, unless the sibling's
+  // nomination at the output names the group
+  logic [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] left_out;
+
+  always_comb begin
+    left_out = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int o = 0; o < NumPorts; o++) begin
+        for (int v = Vc0; v <= Vc1; v++) begin
+          logic sibling_named;
+          if (o == PortLocal) begin
+            sibling_named = nom.valid[1-b] && nom.branch[1-b][o] && nom.pool[1-b] != VcWidth'(Vc2);
+          end else begin
+            sibling_named = nom.valid[1-b] && nom.branch[1-b][o] && nom.vc[1-b][o] == VcWidth'(v);
+          end
+          if ((o != PortLocal || v == Vc0) && keep[o][b][v] && !sibling_named) begin
+            left_out[b][o][v] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   logic [NumSlots-1:0][NumPorts-1:0] offer_expected;
   logic [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] has_cand;
 
@@ -284,7 +308,10 @@ module fa_alloc_in_chk
           if (group[v] && hold_q[s%NumBanks][o][v] && !held_pick_q[s%NumBanks][o][v][s/NumBanks]) begin
             kept_off = 1'b1;
           end
-          if (group[v] && cand[s][o]) has_cand[s%NumBanks][o][v] = 1'b1;
+          if (group[v] && left_out[s%NumBanks][o][v]) kept_off = 1'b1;
+          if (group[v] && cand[s][o] && !left_out[s%NumBanks][o][v]) begin
+            has_cand[s%NumBanks][o][v] = 1'b1;
+          end
         end
         offer_expected[s][o] = cand[s][o] && !kept_off;
       end

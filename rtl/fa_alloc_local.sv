@@ -89,6 +89,10 @@ module fa_alloc_local
   logic [ NumPorts-1:0] input_grant;
   logic                 any_grant;
   logic [FlitWidth-1:0] push_flit;
+  // verilator lint_off UNUSEDSIGNAL
+  // The management group has no keep
+  logic [NumGroups-1:0][NumRequesters-1:0] keep;
+  // verilator lint_on UNUSEDSIGNAL
 
   fa_alloc_grant #(
       .NumGroups (NumGroups),
@@ -108,7 +112,8 @@ module fa_alloc_local
       .group_grant(group_grant),
       .input_grant(input_grant),
       .any_grant  (any_grant),
-      .grant_flit (push_flit)
+      .grant_flit (push_flit),
+      .keep       (keep)
   );
 
   // Outputs
@@ -118,5 +123,13 @@ module fa_alloc_local
   assign ej.push_flit  = push_flit;
   assign mq.push_valid = group_grant[GroupMgmt];
   assign mq.push_flit  = push_flit;
+
+  // Both spike pools share the spike group, which the input stages see as VC0
+  for (genvar i = 0; i < NumPorts; i++) begin : g_keep
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      assign grant.keep[i][b][Vc0] = keep[GroupSpike][i*NumBanks+b];
+      assign grant.keep[i][b][Vc1] = 1'b0;
+    end
+  end
 
 endmodule

@@ -87,6 +87,10 @@ module fa_alloc_out
   logic [ NumPorts-1:0] input_grant;
   logic                 any_grant;
   logic [FlitWidth-1:0] send_flit;
+  // verilator lint_off UNUSEDSIGNAL
+  // VC2 has no keep
+  logic [   NumVcs-1:0][NumRequesters-1:0] keep;
+  // verilator lint_on UNUSEDSIGNAL
 
   fa_alloc_grant #(
       .NumGroups (NumVcs),
@@ -106,7 +110,8 @@ module fa_alloc_out
       .group_grant(vc_grant),
       .input_grant(input_grant),
       .any_grant  (any_grant),
-      .grant_flit (send_flit)
+      .grant_flit (send_flit),
+      .keep       (keep)
   );
 
   // VC2 grants, straight on or entering the ring
@@ -135,6 +140,14 @@ module fa_alloc_out
   // Outputs
   assign grant.grant          = input_grant;
   assign grant.mark           = vc2_granted && straight_granted && out.mark_last;
+
+  for (genvar i = 0; i < NumPorts; i++) begin : g_keep
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      for (genvar v = Vc0; v <= Vc1; v++) begin : g_vc
+        assign grant.keep[i][b][v] = keep[v][i*NumBanks+b];
+      end
+    end
+  end
   assign out.send_valid       = any_grant;
   assign out.send_vc          = {vc_grant[Vc2], vc_grant[Vc1]};
   assign out.send_flit        = send_flit;

@@ -24,10 +24,13 @@ set hold_uncertainty 10
 # four torus instances they stand for. A port marked "link" or "pin" reaches a
 # router pin and keeps the router's own constraints there.
 #
-# One time was moved by hand afterwards: flush_src_pend_spike of both input
+# Two times were set by hand afterwards. flush_src_pend_spike of both input
 # slices was raised from 440 (east) and 450 (local) to 460, the flush unit's own
 # input time for that port. The flush unit already takes 460 as the arrival of
 # those flags, so its share is unchanged and the sum stays within the period.
+# grant_keep, decoded from registers of the output stage, was given 430 at both
+# ends, the time of out_cred_avail at the east input slice, whose path through
+# the input stage it shares. Neither budget run has measured it.
 set budget(fa_flush_unit,in) {
    cfg 940  csr_wr_parity 1370  csr_wr_valid 220  ej_room 340
    flush_src_empty 900  flush_src_pend_spike 460  flush_src_tok_parity 450
@@ -38,7 +41,7 @@ set budget(fa_flush_unit,out) {
    err 1770  tok_parity 1270  tok_valid 810  tok_vc1 1750
 }
 set budget(fa_input_slice,in) {
-   cfg 240  ej_room 390  grant_grant 1430  grant_mark 2230  link_flit link
+   cfg 240  ej_room 390  grant_grant 1430  grant_keep 430  grant_mark 2230  link_flit link
    link_valid link  link_vc link  mq_room 390  out_cred_avail 430
    out_cred_nonmark 810  rst_n pin  table_port_req_be 1520
    table_port_req_data 1520  table_port_req_valid 940  table_port_req_word 1290
@@ -53,7 +56,7 @@ set budget(fa_input_slice,out) {
    table_port_rsp_valid 580
 }
 set budget(fa_input_slice_local,in) {
-   cfg 280  ej_room 340  grant_grant 1410  link_flit 830  link_valid 1220
+   cfg 280  ej_room 340  grant_grant 1410  grant_keep 430  link_flit 830  link_valid 1220
    link_vc 590  mq_room 360  out_cred_avail 410  out_cred_nonmark 750  rst_n pin
    table_port_req_be 1520  table_port_req_data 1520  table_port_req_valid 860
    table_port_req_word 1290  table_port_req_write 1660
@@ -72,7 +75,7 @@ set budget(fa_local_slice,in) {
 }
 set budget(fa_local_slice,out) {
    csr_inj_hold 370  csr_inj_parity 360  ej_room 340  ej_tdata pin
-   ej_tvalid pin  err 1220  grant_grant 1350  inj_tready pin  link_flit 830
+   ej_tvalid pin  err 1220  grant_grant 1350  grant_keep 430  inj_tready pin  link_flit 830
    link_valid 1220  link_vc 590  minj_ready 740  mq_push_flit 1930
    mq_push_valid 1890  release_parity pin  release_strobe pin
 }
@@ -96,7 +99,7 @@ set budget(fa_output_slice,in) {
    up_mark_ack link
 }
 set budget(fa_output_slice,out) {
-   err 1470  grant_grant 1350  grant_mark 2210  link_flit link  link_mark_ack link
+   err 1470  grant_grant 1350  grant_keep 430  grant_mark 2210  link_flit link  link_mark_ack link
    link_valid link  link_vc link  out_cred_avail 370  out_cred_nonmark 720
    up_mark_req link
 }

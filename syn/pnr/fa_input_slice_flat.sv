@@ -42,6 +42,7 @@ module fa_input_slice_flat
 
     input logic [NumPorts-1:0][NumPorts-1:0] grant_grant,
     input logic [NumPorts-1:0]               grant_mark,
+    input logic [NumPorts-1:0][NumPorts-1:0][NumBanks-1:0][Vc1:Vc0] grant_keep,
     input logic [NumTorus-1:0][  NumVcs-1:0] out_cred_avail,
     input logic [NumTorus-1:0]               out_cred_nonmark,
     input logic                              ej_room,
@@ -94,6 +95,7 @@ module fa_input_slice_flat
   for (genvar port = 0; port < NumPorts; port++) begin : g_grant
     assign grant[port].grant = grant_grant[port];
     assign grant[port].mark  = grant_mark[port];
+    assign grant[port].keep  = grant_keep[port];
   end
 
   for (genvar port = 0; port < NumTorus; port++) begin : g_out

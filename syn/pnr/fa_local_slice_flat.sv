@@ -40,6 +40,7 @@ module fa_local_slice_flat
 
     output logic [ NumPorts-1:0] grant_grant,
     output logic                 grant_mark,
+    output logic [NumPorts-1:0][NumBanks-1:0][Vc1:Vc0] grant_keep,
     output logic                 ej_room,
     input  logic                 mq_room,
     output logic                 mq_push_valid,
@@ -89,6 +90,7 @@ module fa_local_slice_flat
 
   assign grant_grant    = grant.grant;
   assign grant_mark     = grant.mark;
+  assign grant_keep     = grant.keep;
   assign ej_room        = ej.room;
   assign mq.room        = mq_room;
   assign mq_push_valid  = mq.push_valid;

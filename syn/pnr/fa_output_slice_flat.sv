@@ -21,6 +21,7 @@ module fa_output_slice_flat
 
     output logic [NumPorts-1:0] grant_grant,
     output logic                grant_mark,
+    output logic [NumPorts-1:0][NumBanks-1:0][Vc1:Vc0] grant_keep,
     output logic [  NumVcs-1:0] out_cred_avail,
     output logic                out_cred_nonmark,
     output logic                out_mark_last,
@@ -62,6 +63,7 @@ module fa_output_slice_flat
 
   assign grant_grant      = grant.grant;
   assign grant_mark       = grant.mark;
+  assign grant_keep       = grant.keep;
   assign out_cred_avail   = out.cred_avail;
   assign out_cred_nonmark = out.cred_nonmark;
   assign out_mark_last    = out.mark_last;

@@ -204,16 +204,16 @@ by the make target named beside it.
 | Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 33 rows: 29 killed, 2 proved equivalent by eqy (M11, M28), 2 waived (M09, M43, see known issues), in the two-core run of commit b5279cf | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
-| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met by all six blocks, each laid out from a commit with this tree's synthesized RTL of that block (table below) | `make pnr` |
+| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met by all six blocks (table below). The flush unit and management unit were laid out from this tree's RTL of those blocks, the four slices from the RTL before the `keep` signal, and they have not been laid out since (see known issues) | `make pnr` |
 
 Block layouts, each from `make pnr BLOCK=<block>` and read by `make pnr-check`
 (slack in ps against the block's budgets in the SDC, cells without fillers and
 tap cells, area of the die), all under the constraints of this tree. Each
-block was laid out from the commit in its row, whose synthesized RTL and
-constraints of that block are those of this tree: the output slice, local
-slice and flush unit from fa908f0, the input slices from e0f8e8e (only the
-management unit, checkers and tests changed after it), and the management unit
-from 326a617 (only its checker changed after it).
+block was laid out from the commit in its row. The flush unit (fa908f0) and
+the management unit (326a617, only its checker changed after it) have the
+synthesized RTL and constraints of this tree. The output slice and local slice
+(fa908f0) and the input slices (e0f8e8e) are of the RTL before the output
+stages sent `keep` to the input stages, which changed all four slices.
 
 | Block | Commit | Cells | Macros | Area (um2) | WC setup | BC setup | WC hold | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -248,23 +248,18 @@ issues.
 Each line is an open item with its reason. A test listed as known stays in
 the suite, and `make ci` lists it without counting it.
 
-- `router.one_credit_loop` fails on this tree and is listed as known. With one
-  initial credit a waiting flit must be on the link three cycles after the
-  credit pulse it waits for ("Torus links" in the specification), but from
-  the third flit on, while both banks of the input hold flits, each leaves
-  four cycles after its pulse. In the cycle
-  of a grant the input stage still sees the old credit, so the other bank
-  nominates its slot, misses and holds it, and its held nomination in the
-  cycle of the next grant makes it owed. When the credit comes back, the
-  input stage gives the output to the first bank by the entry order, and the
-  owed bank keeps that nomination out. In the seed-1 run, 9 of 11, 9 of 11,
-  10 of 23 and 10 of 15 waiting spikes of the test's four cases were one cycle
-  late. The mend is not in this version. A clash rule that gives the output to
-  the bank the output stage serves first was worked out, but it leaves the
-  same lost cycle where the two banks' top pairs cross between two one-credit
-  outputs (multicast trees to east and north, one bank holding a slot for
-  each), and it breaks the step fact that `formal-progress-in` proves, so it
-  was not built.
+- The input, output and local slices have not been laid out since the
+  output stages send `keep` to the input stages (architecture, "Input stage",
+  design review P16). Their rows in the layout table are of the RTL before
+  that change, and `grant_keep` has a hand-set budget of 430 ps at both ends
+  that neither `make synth-slices` nor `make pnr-budgets` has measured. The
+  flush unit and management unit rows are of this tree's RTL of those blocks.
+- After the mend of design review P16 two outcomes that the input stage
+  cannot know when it chooses can still keep a bank out for its owed sibling
+  for one cycle: the sibling's nomination names the group and is not granted,
+  or the bank's own nomination is granted and puts the owed sibling above it.
+  `a_sibling_foreseen` allows exactly these. No test measures how often they
+  occur.
 - The synthesis with the slice hierarchy kept misses its +250 ps target, with
   a worst setup slack of +172.8 ps at the slow corner (`make synth-slices`).
   Two attempts were made. The first left +188 ps on a path from an input
@@ -291,8 +286,8 @@ the suite, and `make ci` lists it without counting it.
   listed as known. Whether the target or the turn rules change is for the
   customer to settle.
 - VC2 waits have no bound (architecture, "Progress bound", and design review
-  P15). The bound of the architecture covers spike branches only (N = 31,755
-  cycles with room at a shipped torus output and 30,781 at the local output,
+  P15). The bound of the architecture covers spike branches only (N = 1,181,955
+  cycles with room at a shipped torus output and 1,241,731 at the local output,
   tokens and markers included, with no port disable and no `FLUSH.PARITY`
   write during the wait). No bound follows for a VC2 flit at any output, in
   these schedules, none of which a test or model has run:
@@ -324,8 +319,10 @@ the suite, and `make ci` lists it without counting it.
   follows from them by counting. A proof with the summed measure did not close
   in 15 minutes. The counts are asserted in simulation by `fa_alloc_in_chk`
   (`a_pair_bound` with a limit of 60, above M = 54 because the checker takes
-  every pair as live, and `a_progress_bound` with N = 31,755) and
-  `fa_alloc_grant_chk` (`a_miss_bound` with K). `a_progress_bound` counts
+  every pair as live, and `a_progress_bound` with N = 1,241,731, the largest
+  shipped figure) and `fa_alloc_grant_chk` (`a_miss_bound` with K). A count of
+  over a million cycles is far beyond any test, so `a_progress_bound` now
+  finds only a wait that never ends within a run. `a_progress_bound` counts
   every cycle with room of every pending branch, VC2 branches included, for
   which the argument gives no bound, so it could fire on one of the VC2
   schedules above. The K argument counts one unheld nomination after a miss

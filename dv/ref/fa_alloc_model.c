@@ -92,6 +92,8 @@ struct input {
     unsigned char bank_above[PORTS][ENTRIES][ENTRIES];
     /* Held slot plus one per bank, output and group, 0 when none */
     int held[MAX_BANKS][PORTS][VCS];
+    /* Keeps of the outputs per bank, one bit per (output, group) pair */
+    unsigned keep[MAX_BANKS];
 };
 
 struct output {
@@ -233,9 +235,35 @@ static int was_nominated(const struct input *in, int slot)
     return 0;
 }
 
+/*
+ * Spike groups in which a bank's sibling is owed and above it, from the owed
+ * flags and orders as they stand before this cycle's grants. A flag set in the
+ * last cycle counts although it blocks only from the next one, because the
+ * input stage chooses now for the next cycle.
+ */
+static void output_keeps(struct sim *sim)
+{
+    for (int r = 0; r < REQUESTERS; r++) {
+        int sibling = r ^ 1;
+        unsigned keep = 0;
+
+        for (int o = 0; o < PORTS; o++) {
+            const struct output *out = &sim->out[o];
+            int groups = o == LOCAL ? 1 : SPIKE_VCS;
+
+            for (int g = 0; g < groups; g++)
+                if ((out->owed_by[g] & (1u << sibling)) && out->requester_above[g][sibling][r])
+                    keep |= 1u << (o * VCS + g);
+        }
+        sim->in[r / MAX_BANKS].keep[r % MAX_BANKS] = keep;
+    }
+}
+
 /* Output stage with arbiters: a group, then a requester (input and bank) of that group */
 static void output_stage_arbiters(struct sim *sim, struct grant grants[PORTS])
 {
+    output_keeps(sim);
+
     for (int o = 0; o < PORTS; o++) {
         struct output *out = &sim->out[o];
         unsigned ask[VCS] = {0, 0, 0};
@@ -383,7 +411,7 @@ static void output_stage(struct sim *sim, struct grant grants[PORTS])
  * output the other bank took. The slot is the held slot of the group or the
  * next one from the group's pointer.
  */
-static unsigned offer_of(const struct sim *sim, const struct input *in, int bank, int s, long cycle)
+static unsigned offer_of(const struct sim *sim, const struct input *in, int bank, int s, long cycle, unsigned shut)
 {
     const struct slot *slot = &in->slot[s];
     unsigned offer = 0;
@@ -391,12 +419,31 @@ static unsigned offer_of(const struct sim *sim, const struct input *in, int bank
     if (!slot->busy || slot->routed > cycle || bank_of(sim, s) != bank)
         return 0;
     for (int o = 0; o < PORTS; o++) {
-        int h = held_slot(in, bank, o, group_of(in, s, o));
+        int g = group_of(in, s, o);
+        int h = held_slot(in, bank, o, g);
 
-        if ((slot->pending & (1u << o)) && has_room(&sim->out[o], o, slot->out_vc[o]) && (h < 0 || h == s))
+        if ((slot->pending & (1u << o)) && has_room(&sim->out[o], o, slot->out_vc[o]) && (h < 0 || h == s) &&
+            !(shut & (1u << (o * VCS + g))))
             offer |= 1u << o;
     }
     return offer;
+}
+
+/*
+ * Pairs that a bank leaves out for its owed sibling. The sibling's nomination
+ * now at the output may be granted in this cycle, so a pair that it names
+ * stays open.
+ */
+static unsigned left_out(const struct input *in, int bank)
+{
+    const struct nomination *nom = &in->nominated[1 - bank];
+    unsigned named = 0;
+
+    if (nom->valid)
+        for (int o = 0; o < PORTS; o++)
+            if (nom->outputs & (1u << o))
+                named |= 1u << (o * VCS + group_of(in, nom->slot, o));
+    return in->keep[bank] & ~named;
 }
 
 static unsigned pairs_of(const struct input *in, const unsigned offer[SLOTS], unsigned outputs)
@@ -439,9 +486,11 @@ static void input_stage_arbiters(struct sim *sim, long cycle, struct nomination 
         unsigned keep_off = 0;
 
         for (int bank = 0; bank < MAX_BANKS; bank++) {
+            unsigned shut = left_out(in, bank);
+
             next[i][bank].valid = 0;
             for (int s = 0; s < SLOTS; s++)
-                offer[bank][s] = offer_of(sim, in, bank, s, cycle);
+                offer[bank][s] = offer_of(sim, in, bank, s, cycle, shut);
             top[bank] = arbiter_pick(&in->pair_above[bank][0][0], PAIRS, pairs_of(in, offer[bank], ~0u));
         }
         if (top[0] >= 0 && top[1] >= 0) {

@@ -672,7 +672,7 @@ pass it. If east is disabled instead, the branch is removed and counted
 With one nomination per input, the cycle model of "Throughput" in the interface
 specification left east at 73% busy on one seed under the weighted load,
 close to 70%. With two banks and the rules above, every output is
-busy in at least 83.2% of the cycles in that model (``make alloc-model``), at
+busy in at least 84.0% of the cycles in that model (``make alloc-model``), at
 the cost of a second macro and a second read port per input, a ten-source
 column per output and a second slot to free per input and cycle.
 

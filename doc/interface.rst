@@ -730,25 +730,25 @@ delay costs.
      - 95.0%
    * - Two banks, arbiters (shipped)
      - 1
-     - 88.3%
-     - 85.0%
-     - 87.9%
-     - 88.3%
-     - 98.4%
+     - 84.6%
+     - 87.7%
+     - 89.1%
+     - 90.9%
+     - 97.9%
    * - Two banks, arbiters (shipped)
      - 2
-     - 88.0%
-     - 83.2%
-     - 88.5%
-     - 88.2%
-     - 97.5%
+     - 86.8%
+     - 87.5%
+     - 90.6%
+     - 90.2%
+     - 97.0%
    * - Two banks, arbiters (shipped)
      - 3
-     - 84.7%
-     - 83.3%
-     - 87.3%
-     - 88.8%
-     - 97.5%
+     - 88.4%
+     - 84.0%
+     - 89.4%
+     - 89.6%
+     - 98.4%
 
 An earlier run of the model left the second bank's nomination record
 uninitialised in the one-nomination form, and a stale slot number from it was
@@ -756,8 +756,8 @@ sometimes kept out of the candidates. It gave east 73.0% on seed 1. The figures
 above are from the corrected model. Over 200,000 measured cycles
 (``make alloc-model ALLOC_WINDOW=200000``) one nomination with the exclusion
 clears 75% by about one point, two banks with the rules of P6 and P7 stay at
-88% or more, and two banks with the shipped rules at 84.9% or more (west,
-seed 2). The shipped rules cost about three points of the busiest outputs
+88% or more, and two banks with the shipped rules at 85.7% or more (east,
+seed 3). The shipped rules cost about two points of the busiest outputs
 against P6 and P7, because they give every waiting branch a bound.
 
 The shipped rules, which the RTL follows, are:

@@ -98,10 +98,11 @@ one run of `.ci/run` on a clean clone of commit b5279cf with an empty `HOME`
 took 77 minutes (4,638 s), of which `make mutants` took 47 (2,807 s), while
 layouts and bench builds ran on the other six cores at a load average of about
 5 to 7. It ended with `132 passed, 0 failed`, with the three seeds of
-`router.saturation_uniform` listed as known. After that commit only the known
-test `router.one_credit_loop` and documents were added, and no CI run was
-made of them. The half-hour aim on eight cores has not been measured on a
-quiet machine.
+`router.saturation_uniform` listed as known. After that commit the output
+stages' `keep` to the input stages, its checkers, the progress harness's free
+`keep`, the test `router.one_credit_loop` and mutation row M45 were added, and
+no two-core run of `.ci/run` was made of them. The half-hour aim on eight
+cores has not been measured on a quiet machine.
 
 The tests that take too long for every landing are kept in
 `dv/tests-long.list`, which `make test-long` runs on the same benches outside
@@ -192,8 +193,8 @@ by the make target named beside it.
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Hop latency, idle router, every input to every output, every multicast branch | 3 cycles | 3 cycles for every pair, local to local included | `make test` (`router.latency`) |
-| Output busy with all five inputs saturated by uniform random single-destination spikes, each to an output its input may reach | at least 70% on every output | not met (see known issues). East 36.8%, west 34.5%, north 75.1%, south 78.7%, local 100.0% (seed 1). With seed 2 east 37.0% and west 38.2%, with seed 3 east 35.3% and west 38.1%, and north, south and local at 77.4% or more with both | `make test` (`router.saturation_uniform` seeds 1, 2 and 3, listed as known) |
-| Output busy under the weighted saturation load, which offers every output one flit per cycle and is not the load of the target above | none in the requirements, 70% on every output in the test | east 84.6%, west 84.3%, north 88.8%, south 89.8%, local 96.7% (seed 1). Lowest output 82.8% (west) with seed 2 and 80.9% (west) with seed 3 | `make test` (`router.saturation` seeds 1, 2 and 3) |
+| Output busy with all five inputs saturated by uniform random single-destination spikes, each to an output its input may reach | at least 70% on every output | not met (see known issues). East 37.1%, west 35.0%, north 75.4%, south 79.3%, local 100.0% (seed 1). With seed 2 east 37.0% and west 38.1%, with seed 3 east 36.2% and west 38.4%, and north, south and local at 77.4% or more with both | `make test` (`router.saturation_uniform` seeds 1, 2 and 3, listed as known) |
+| Output busy under the weighted saturation load, which offers every output one flit per cycle and is not the load of the target above | none in the requirements, 70% on every output in the test | east 84.0%, west 85.6%, north 88.6%, south 91.0%, local 97.3% (seed 1). Lowest output 83.9% (west) with seed 2 and 82.6% (west) with seed 3 | `make test` (`router.saturation` seeds 1, 2 and 3) |
 | Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | 46 cycles against a bound of 50 (longest path 14 links) | `make test` (`torus.release_latency`) |
 | Clock, ASAP7 slow corner, flat synthesis | 400 MHz (2.5 ns), no negative slack | worst setup slack +475.2 ps (APB address to `pslverr`), no negative slack, 88,243 cells, 30,667 um2, on the RTL of this tree | `make synth` |
 | Clock, ASAP7 slow corner, synthesis with the slice hierarchy kept | at least +250 ps worst setup slack | not met. +172.8 ps (see known issues) | `make synth-slices` |
@@ -201,7 +202,7 @@ by the make target named beside it.
 | Branch coverage of the RTL | at least 90% | 96.5% (of 260 points) | `make coverage` |
 | Cover points of the test plan | every point hit | 139 of 139 hit | `make coverage` |
 | Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved, reachability covers reached. The progress facts of the input stage (`formal-progress-in`, depth 2) and of the output stages (`formal-progress-out`, depth 4) proved, both with local-to-local traffic. The count of cycles itself is asserted in simulation only, and the argument gives no bound for VC2 (see known issues) | `make formal` |
-| Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 33 rows: 29 killed, 2 proved equivalent by eqy (M11, M28), 2 waived (M09, M43, see known issues), in the two-core run of commit b5279cf | `make mutants` |
+| Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 34 rows: 30 killed, 2 proved equivalent by eqy (M11, M28), 2 waived (M09, M43, see known issues). The first 33 in the two-core run of commit b5279cf, and M45, added with the `keep` rule, killed by `mc_alloc.eligibility.1` on this tree's RTL | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
 | Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met by all six blocks (table below). The flush unit and management unit were laid out from this tree's RTL of those blocks, the four slices from the RTL before the `keep` signal, and they have not been laid out since (see known issues) | `make pnr` |
@@ -236,7 +237,7 @@ figures count Verilator's points (a line point is a block of statements, a
 branch point one arm of a condition). The cycle model of the allocator
 (`make alloc-model`) fixed the allocator's form before its RTL was written.
 With the shipped rules and two slot memory banks per input it keeps every
-output at least 83.2% busy under the weighted load on seeds 1 to 3, while one
+output at least 84.0% busy under the weighted load on seeds 1 to 3, while one
 nomination per input with the rules of design review P6 and P7 leaves the
 lowest output at 65.4% to 67.3%. Its figures are in "Throughput" of the specification. `make model` checks the flush protocol
 models, the flush pipeline model and the VC2 flow-control model, each with
@@ -277,8 +278,8 @@ the suite, and `make ci` lists it without counting it.
   synthesis of this tree meets 2.5 ns with margin (table above).
 - The throughput target is not met on its own load. With uniform random
   single-destination spikes at every input (see "Throughput" in the
-  specification), `router.saturation_uniform` keeps east at 35.3% to 37.0%
-  and west at 34.5% to 38.2% busy on seeds 1 to 3, against 70%. The turn rules
+  specification), `router.saturation_uniform` keeps east at 36.2% to 37.1%
+  and west at 35.0% to 38.4% busy on seeds 1 to 3, against 70%. The turn rules
   let only the west and local inputs reach the east output, with a quarter of
   the west input's spikes and a fifth of the core's, so east is offered at
   most 0.45 flits per cycle, and west likewise. No allocator can meet the

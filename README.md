@@ -196,7 +196,7 @@ by the make target named beside it.
 | Output busy with all five inputs saturated by uniform random single-destination spikes, each to an output its input may reach | at least 70% on every output | not met (see known issues). East 37.1%, west 35.0%, north 75.4%, south 79.3%, local 100.0% (seed 1). With seed 2 east 37.0% and west 38.1%, with seed 3 east 36.2% and west 38.4%, and north, south and local at 77.4% or more with both | `make test` (`router.saturation_uniform` seeds 1, 2 and 3, listed as known) |
 | Output busy under the weighted saturation load, which offers every output one flit per cycle and is not the load of the target above | none in the requirements, 70% on every output in the test | east 84.0%, west 85.6%, north 88.6%, south 91.0%, local 97.3% (seed 1). Lowest output 83.9% (west) with seed 2 and 82.6% (west) with seed 3 | `make test` (`router.saturation` seeds 1, 2 and 3) |
 | Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | 46 cycles against a bound of 50 (longest path 14 links) | `make test` (`torus.release_latency`) |
-| Clock, ASAP7 slow corner, flat synthesis | 400 MHz (2.5 ns), no negative slack | worst setup slack +475.2 ps (APB address to `pslverr`), no negative slack, 88,243 cells, 30,667 um2, on the RTL of this tree | `make synth` |
+| Clock, ASAP7 slow corner, flat synthesis | 400 MHz (2.5 ns), no negative slack | worst setup slack +445.8 ps (`rst_n` to `pslverr`), no negative slack, 87,683 cells, 30,587 um2, on the RTL of this tree | `make synth` |
 | Clock, ASAP7 slow corner, synthesis with the slice hierarchy kept | at least +250 ps worst setup slack | not met. +172.8 ps (see known issues) | `make synth-slices` |
 | Line coverage of the RTL | at least 90% | 98.9% (259 of 262 points) | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 96.5% (of 260 points) | `make coverage` |
@@ -463,8 +463,16 @@ the suite, and `make ci` lists it without counting it.
   showed every output VC at its configured credits at all three idle points
   and no `CREDIT_OVERFLOW`, so no credit was lost or gained there, and the
   shortfall came from the load.
+- `torus.reset_in_flight_vc2` seed 1 fails on this tree before any reset and
+  is listed as known: its search found no cycle of step 2 with traffic in
+  flight on every link of the victim in the way it needs (all loops busy in
+  7,608 cycles, all wires in 4,866, both VCs and credits in 5,846, management
+  flits in 164, never all at once on every link). It passed on the tree
+  before the input stages took the output stages' `keep`, which changed the
+  timing. Its reset in flight of VC2 traffic is therefore not tested on this
+  tree, apart from `torus.reset_in_flight_vc2_ring2`, which passes.
 - `torus.reset_in_flight_vc2` seed 3 (`make test-long`) fails on commit
-  94f9f16, which has the RTL of this tree, before any reset: its search for
+  94f9f16 before any reset: its search for
   the reset cycle found no cycle of step 2 in which every kind of flit it
   needs was on the victim's links together within 30,000 cycles (spikes were
   on every link, but not the management flits). It passed on commit 9746f38,

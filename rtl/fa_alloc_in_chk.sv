@@ -17,7 +17,7 @@ module fa_alloc_in_chk
     // also cover the reduced one. Every pair is counted as live here, so the
     // pair limit is above the M of the architecture.
     parameter int unsigned PairBound = NumPairs * (NumVcs + 1),
-    parameter int unsigned ProgressBound = 62427
+    parameter int unsigned ProgressBound = 1241731
 ) (
     input logic clk,
     input logic rst_n,

@@ -140,7 +140,14 @@ module fa_alloc_out
   // Outputs
   assign grant.grant          = input_grant;
   assign grant.mark           = vc2_granted && straight_granted && out.mark_last;
+  assign out.send_valid       = any_grant;
+  assign out.send_vc          = {vc_grant[Vc2], vc_grant[Vc1]};
+  assign out.send_flit        = send_flit;
+  assign out.enter_wait       = enter_wait;
+  assign out.enter_wait_other = enter_wait_other;
+  assign out.send_enter       = send_enter;
 
+  // Sibling keeps of the spike VCs
   for (genvar i = 0; i < NumPorts; i++) begin : g_keep
     for (genvar b = 0; b < NumBanks; b++) begin : g_bank
       for (genvar v = Vc0; v <= Vc1; v++) begin : g_vc
@@ -148,11 +155,5 @@ module fa_alloc_out
       end
     end
   end
-  assign out.send_valid       = any_grant;
-  assign out.send_vc          = {vc_grant[Vc2], vc_grant[Vc1]};
-  assign out.send_flit        = send_flit;
-  assign out.enter_wait       = enter_wait;
-  assign out.enter_wait_other = enter_wait_other;
-  assign out.send_enter       = send_enter;
 
 endmodule

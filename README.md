@@ -205,23 +205,23 @@ by the make target named beside it.
 | Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 34 rows: 30 killed, 2 proved equivalent by eqy (M11, M28), 2 waived (M09, M43, see known issues). The first 33 in the two-core run of commit b5279cf, and M45, added with the `keep` rule, killed by `mc_alloc.eligibility.1` on this tree's RTL | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
-| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met by all six blocks (table below). The flush unit and management unit were laid out from this tree's RTL of those blocks, the four slices from the RTL before the `keep` signal, and they have not been laid out since (see known issues) | `make pnr` |
+| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met by all six blocks (table below). The output slice, local slice, flush unit and management unit were laid out from this tree's RTL of those blocks, the two input slices from the RTL before the `keep` signal, and they have not been laid out since (see known issues) | `make pnr` |
 
 Block layouts, each from `make pnr BLOCK=<block>` and read by `make pnr-check`
 (slack in ps against the block's budgets in the SDC, cells without fillers and
 tap cells, area of the die), all under the constraints of this tree. Each
-block was laid out from the commit in its row. The flush unit (fa908f0) and
-the management unit (326a617, only its checker changed after it) have the
-synthesized RTL and constraints of this tree. The output slice and local slice
-(fa908f0) and the input slices (e0f8e8e) are of the RTL before the output
-stages sent `keep` to the input stages, which changed all four slices.
+block was laid out from the commit in its row. The output slice and local
+slice (84b615f), the flush unit (fa908f0) and the management unit (326a617,
+only its checker changed after it) have the synthesized RTL and constraints
+of this tree. The input slices (e0f8e8e) are of the RTL before the output
+stages sent `keep` to the input stages, which changed them.
 
 | Block | Commit | Cells | Macros | Area (um2) | WC setup | BC setup | WC hold | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `fa_input_slice` (east, with its three macros) | e0f8e8e | 17,323 | 3 | 11,776 | +17.1 | +95.5 | +39.1 | +20.5 | 0 | 0 |
 | `fa_input_slice_local` (with its three macros) | e0f8e8e | 18,317 | 3 | 11,776 | +12.7 | +95.5 | +41.8 | +22.2 | 0 | 0 |
-| `fa_output_slice` (east) | fa908f0 | 2,761 | 0 | 2,107 | +40.7 | +188.8 | +32.1 | +29.4 | 0 | 0 |
-| `fa_local_slice` | fa908f0 | 4,668 | 0 | 2,592 | +97.8 | +210.2 | +39.8 | +22.3 | 0 | 0 |
+| `fa_output_slice` (east) | 84b615f | 2,733 | 0 | 2,042 | +35.0 | +193.5 | +44.8 | +29.0 | 0 | 0 |
+| `fa_local_slice` | 84b615f | 4,971 | 0 | 2,701 | +75.5 | +197.7 | +53.0 | +22.5 | 0 | 0 |
 | `fa_flush_unit` | fa908f0 | 690 | 0 | 217 | +51.4 | +168.3 | +34.9 | +19.7 | 0 | 0 |
 | `fa_mgmt` | 326a617 | 12,929 | 0 | 4,243 | +6.3 | +81.5 | +50.8 | +24.3 | 0 | 0 |
 
@@ -249,12 +249,12 @@ issues.
 Each line is an open item with its reason. A test listed as known stays in
 the suite, and `make ci` lists it without counting it.
 
-- The input, output and local slices have not been laid out since the
-  output stages send `keep` to the input stages (architecture, "Input stage",
-  design review P16). Their rows in the layout table are of the RTL before
-  that change, and `grant_keep` has a hand-set budget of 430 ps at both ends
-  that neither `make synth-slices` nor `make pnr-budgets` has measured. The
-  flush unit and management unit rows are of this tree's RTL of those blocks.
+- The two input slices have not been laid out since the output stages send
+  `keep` to the input stages (architecture, "Input stage", design review
+  P16). Their rows in the layout table are of the RTL before that change.
+  `grant_keep` has a hand-set budget of 430 ps at both ends that neither
+  `make synth-slices` nor `make pnr-budgets` has measured. The output and
+  local slices passed `make pnr` with it on this tree's RTL.
 - After the mend of design review P16 two outcomes that the input stage
   cannot know when it chooses can still keep a bank out for its owed sibling
   for one cycle: the sibling's nomination names the group and is not granted,

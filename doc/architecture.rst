@@ -306,7 +306,9 @@ those it has a candidate for, then a slot of that group, and nominates the
 slot with every branch that has room. The pair arbiter moves at the
 nomination. A pair that is passed over therefore has the chosen pair below it
 until it is nominated itself, whichever output the chosen pair belongs to and
-however rarely our group has room.
+however rarely our group has room. The one exception is a first pair, which
+can go ahead of the arbiter's order once for each pair it passes over (see
+the rule for owed banks below).
 
 The two nominations of an input must name disjoint outputs. When both banks
 take a pair at the same output, a second arbiter of that output settles it.
@@ -369,6 +371,29 @@ below our bank is also below the armed sibling. VC2 groups are never left
 out: the two banks of an input never both have a VC2 candidate, and at the
 local output a response needs no room where a request does.
 
+The other bank relies on the owed one to nominate the group. A pair whose
+group is left out for the other bank is therefore a first pair of the owed
+bank, and the bank orders its pairs as follows: passed pairs, then first
+pairs, then the rest, each part in the pair arbiter's order. The top pair,
+the clash and the chosen pair all use this order, and the arbiter itself
+still moves at the nomination only. Without first pairs the owed bank could
+take a pair at another output in the cycle in which the group's room comes
+back, and the group would get no nomination from either bank.
+
+A first pair goes ahead of pairs that are above it in the arbiter, and that
+must not happen to a pair again and again. When the bank's top pair is a
+first pair and a pair with a candidate is above it in the arbiter, every pair
+above it there is marked passed (``passed_q``). A passed pair goes ahead of
+the first pairs until its own nomination clears the mark. The passed pairs are
+always a top part of the arbiter's order, because a pass marks a whole top
+part and a nomination moves its pair to the bottom and clears its mark. A pair
+is therefore passed over by a first pair at most once between two of its
+nominations. The owed bank can still fail to nominate its first pair when a
+passed pair with a candidate goes ahead of it, when another first pair of the
+bank is above it, or when it loses a clash at its output to the other bank's
+nomination of another group there. Each of these costs the group one cycle
+while the bank's other nominations go on.
+
 Two outcomes that the input stage cannot know when it chooses can still keep
 a bank out for its sibling in the next cycle, each costing that group at most
 one cycle. The sibling's nomination at the output may name the group and not
@@ -394,10 +419,13 @@ the cycle of that grant its nomination names east VC0, so the other bank may
 nominate on the old count, misses and holds, and at the next grant it becomes
 owed in turn. The banks take turns in this way, and every waiting flit is on
 the link three cycles after the pulse that frees its credit. The rule removes
-the kept branch from every nomination of the bank, not only from a clash, so
-it also holds when the banks' slots are multicast and their top pairs cross
-between two outputs with one credit each, bank 0 owed at one and bank 1 at
-the other.
+the kept branch from every nomination of the bank, not only from a clash. It
+also covers multicast slots that cross between two outputs with one credit
+each. When the local input sends spikes of a tree to east and north, bank 1
+can be owed at east and above bank 0 while bank 0 holds a slot for north. In
+the cycle in which east's credit is back, bank 0 is left out of east, and
+bank 1 takes east as its first pair and not its own slot for north, so that
+bank 0 nominates north.
 
 Output stage
 ~~~~~~~~~~~~
@@ -466,13 +494,15 @@ cycles. The bound follows from five facts.
 * A bank with a candidate in a pair nominates that pair within M of the
   cycles in which it has one. In each such cycle the bank either nominates
   its top pair or loses a clash on that pair's output. A nominated pair that
-  was above ours drops below it, and no pair ever rises above ours. A lost
-  clash drops the other bank's entry below the entry of our top pair in that
-  output's arbiter, and it cannot rise again before our top pair is
-  nominated. Our top pair is ours or one of the pairs above it, and each of
-  these can lose one clash to each entry of the other bank at its output.
-  With V\ :sub:`o` groups at output o, M is the sum over the outputs of
-  V\ :sub:`o` (V\ :sub:`o` + 1).
+  was above ours in the arbiter drops below it, and no pair ever rises above
+  ours. A lost clash drops the other bank's entry below the entry of our top
+  pair in that output's arbiter, and it cannot rise again before our top pair
+  is nominated. Our top pair is ours or one of the pairs above it, except in
+  the one cycle in which a first pair below ours passes over it. From then on
+  ours is passed, and only passed pairs above it go ahead of it. Each of
+  these pairs can lose one clash to each entry of the other bank at its
+  output. With V\ :sub:`o` groups at output o, M is one more than the sum
+  over the outputs of V\ :sub:`o` (V\ :sub:`o` + 1).
 * A held slot is granted by its K-th nomination that is not kept out by an
   owed requester above it, K = (R + 1) (V + 1) for R requesters. A requester
   above it can spoil two of them, one by winning and one by taking the room,
@@ -547,10 +577,10 @@ is why the count assumes none. The last column counts these cycles as well.
 =====================  ===  ===  ===  ===  ===  ===  ===  ===  =========  ===========
 Build, output          P    V    R    G    P'   M    K    J    N          With tokens
 =====================  ===  ===  ===  ===  ===  ===  ===  ===  =========  ===========
-Shipped, torus output  5    3    8    8    11   54   36   35   1,181,736  1,181,955
-Shipped, local output  5    2    10   8    12   54   33   36   1,241,622  1,241,731
-Reduced, torus output  3    3    4    2    5    30   20   15   46,320     46,443
-Reduced, local output  3    2    6    2    6    30   21   20   62,850     62,911
+Shipped, torus output  5    3    8    8    11   55   36   35   1,203,620  1,203,843
+Shipped, local output  5    2    10   8    12   55   33   36   1,264,615  1,264,726
+Reduced, torus output  3    3    4    2    5    31   20   15   47,864     47,991
+Reduced, local output  3    2    6    2    6    31   21   20   64,945     65,008
 =====================  ===  ===  ===  ===  ===  ===  ===  ===  =========  ===========
 
 The reduced build is the one of the formal proofs (east, west and local, 2
@@ -567,7 +597,7 @@ takes both pools), so G is a bank's share of two pools.
 In simulation ``a_progress_bound`` of ``fa_alloc_in_chk`` counts every cycle
 with room of every pending branch as the input stage sees it, token and marker
 cycles included, and fires when a count reaches ``ProgressBound``, which is
-1,241,731, the largest shipped figure of the last column. The same limit applies
+1,264,726, the largest shipped figure of the last column. The same limit applies
 at every output and in both builds, and to VC2 branches too, although no bound
 follows for VC2 (see the open cases below), so a failure on a VC2 branch can
 be one of those cases and not a fault of the allocator.
@@ -646,7 +676,7 @@ cycles later, because its north and local pairs were above east VC0 and had
 candidates, and it finds no credit, since local bank 1 took the one that came
 back in between. Local bank 1 drops below west bank 1 as well, and west bank
 1 is now owed at east VC0. No requester of east VC0 is above it, so the next
-VC0 credit is kept for it. Bank 1 nominates slot 5 again within M = 54 of the
+VC0 credit is kept for it. Bank 1 nominates slot 5 again within M = 55 of the
 cycles with room, the nomination finds the credit there, and east grants it
 unless VC1 or VC2 is above VC0 in the group arbiter.
 

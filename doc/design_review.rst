@@ -805,13 +805,20 @@ independent review of the progress argument.
        the input's other bank is owed there and above it (``keep``), and the
        input stage leaves that group out of the bank's candidates unless the
        other bank's nomination at the output names it (architecture, "Input
-       stage"). The rule removes the kept branch from every nomination, so it
-       also covers crossing multicast slots. The progress bound gains a fifth
-       fact for the cycles left out, and N grows to 1,181,955 at a torus
-       output. A rule that gave the clash to the bank the output stage serves
-       first was dropped, because it left the lost cycle where the banks' top
-       pairs cross and broke the step fact of ``formal-progress-in``.
-     - ``router.one_credit_loop`` (four cases), ``a_keep_sound``,
+       stage"). The rule removes the kept branch from every nomination. The
+       owed bank takes the left-out group as a first pair ahead of its other
+       pairs, because with multicast slots that cross between two one-credit
+       outputs it could otherwise take its pair at the other output in the
+       cycle in which the group's room came back, and neither bank nominated
+       the group. A pair that a first pair passes over goes ahead of the
+       first pairs until its next nomination, so fact 1 of the progress bound
+       grows by one cycle. The bound gains a fifth fact for the cycles left
+       out, and N grows to 1,203,843 at a torus output. A rule that gave the
+       clash to the bank the output stage serves first was dropped, because
+       it left the lost cycle where the banks' top pairs cross and broke the
+       step fact of ``formal-progress-in``.
+     - ``router.one_credit_loop`` (four cases), ``router.one_credit_cross``
+       (multicast trees to east and north), ``a_keep_sound``,
        ``a_keep_obeyed`` and ``a_sibling_foreseen`` of
        ``fa_alloc_grant_chk`` in every simulation, ``formal-progress-in``
        with ``keep`` free
@@ -902,10 +909,11 @@ it waits like any other branch.
        (output, group) pair, the live pairs above it and the other bank's
        entries above the entries of those pairs never gain a member until the
        pair is nominated, and each cycle with a candidate that does not
-       nominate it removes a member. With at most 8 pairs and 27 entries the
-       pair is nominated within M = 36 of those cycles. The harness treats
-       all nine pairs as live, the local output's unused third pair
-       included, so its 36 is looser than the M = 30 of the reduced build
+       nominate it removes a member or marks the pair passed, which happens
+       once. With at most 8 pairs and 27 entries the pair is nominated within
+       M = 37 of those cycles. The harness treats all nine pairs as live, the
+       local output's unused third pair included, so its 37 is looser than
+       the M = 31 of the reduced build
        (architecture, "Progress bound"). A held slot is
        pending at its output and in its group, it is the only slot of its
        bank that offers a branch in that group, and its hold lasts until the

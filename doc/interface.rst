@@ -776,7 +776,11 @@ The shipped rules, which the RTL follows, are:
   the winner below all others. After reset the requesters are in index order,
   the lowest on top.
 * Each bank has an arbiter over its (output, group) pairs and takes the top
-  pair with a candidate. When both banks take a pair at the same output, an
+  pair with a candidate, in this order: passed pairs, then first pairs, then
+  the rest, each part in the arbiter's order. A first pair is one whose group
+  the other bank is left out of for this bank (below). When the top pair is a
+  first pair and a pair with a candidate is above it in the arbiter, every
+  pair above it there becomes passed until its own nomination. When both banks take a pair at the same output, an
   arbiter of that output over the (bank, group) entries of both banks decides
   which bank keeps it, and the other bank takes its top pair among the
   outputs left. A bank nominates the slot of its pair with every candidate
@@ -835,8 +839,8 @@ any source and destination. The guarantees that hold under contention are:
   longest without a grant in the chosen group, and the group that has gone
   longest among those with a requester, except that a requester owed after a
   miss of its held slot is served before those below it. A pending spike
-  branch leaves within 1,181,955 of its cycles with room at a torus output
-  and 1,241,731 at the local output (46,443 and 62,911 in the reduced build
+  branch leaves within 1,203,843 of its cycles with room at a torus output
+  and 1,264,726 at the local output (47,991 and 65,008 in the reduced build
   of the proofs), provided that no port is disabled and ``FLUSH.PARITY`` is not
   written while it waits. Room is taken as the input stage sees it, the count
   starts in the cycle in which the slot is routed, and it includes the cycles

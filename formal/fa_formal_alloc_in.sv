@@ -213,6 +213,23 @@ module fa_formal_alloc_in
 
   assign orders_total = (pair_broken == '0) && (entry_broken == '0);
 
+  // Passed pairs are a top part of each bank's pair order
+  logic passed_top;
+
+  always_comb begin
+    passed_top = 1'b1;
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int q = 0; q < NumPairs; q++) begin
+        for (int p = 0; p < NumPairs; p++) begin
+          if (live_pair(p) && live_pair(q) && u_in.passed_q[b][q] && pair_above[b][p][q] &&
+              !u_in.passed_q[b][p]) begin
+            passed_top = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // Nomination registers agree with each other
   logic regs_agree;
 
@@ -325,12 +342,12 @@ module fa_formal_alloc_in
   end
 
   // What stands between the tracked pair and its nomination: the live pairs
-  // above it, and for each of those and itself the other bank's entries above
-  // its own entry at that output. Neither set gains a member until the pair is
-  // nominated, and a cycle with a candidate that does not nominate it removes
-  // a member. The sets hold at most 8 and 27 members, so the pair is
-  // nominated within 36 of its cycles with a candidate (M of the reduced
-  // build).
+  // above it, for each of those and itself the other bank's entries above its
+  // own entry at that output, and its own passed mark while it is clear.
+  // Nothing is added until the pair is nominated, and a cycle with a
+  // candidate that does not nominate it removes a member or sets the mark.
+  // The sets hold at most 8 and 27 members, so the pair is nominated within
+  // 37 of its cycles with a candidate (M of the reduced build).
   logic [NumPairs-1:0]             above_sym;
   logic [NumPairs-1:0][NumVcs-1:0] entries_over;
 
@@ -351,11 +368,16 @@ module fa_formal_alloc_in
     end
   end
 
+  logic passed_sym;
+
+  assign passed_sym = u_in.passed_q[sym_bank][sym_pair];
+
   logic                            started_q;
   logic                            has_q;
   logic                            nominated_q;
   logic [NumPairs-1:0]             above_sym_q;
   logic [NumPairs-1:0][NumVcs-1:0] entries_over_q;
+  logic                            passed_sym_q;
 
   always_ff @(posedge clk) begin
     started_q      <= rst_n;
@@ -363,19 +385,23 @@ module fa_formal_alloc_in
     nominated_q    <= u_in.chosen_valid[sym_bank] && u_in.chosen_pair[sym_bank][sym_pair];
     above_sym_q    <= above_sym;
     entries_over_q <= entries_over;
+    passed_sym_q   <= passed_sym;
   end
 
   logic sets_kept;
   logic step_taken;
 
   assign sets_kept = !started_q || nominated_q ||
-      ((above_sym & ~above_sym_q) == '0 && (entries_over & ~entries_over_q) == '0);
+      ((above_sym & ~above_sym_q) == '0 && (entries_over & ~entries_over_q) == '0 &&
+       (passed_sym || !passed_sym_q));
   assign step_taken = !started_q || nominated_q || !has_q ||
-      (above_sym_q & ~above_sym) != '0 || (entries_over_q & ~entries_over) != '0;
+      (above_sym_q & ~above_sym) != '0 || (entries_over_q & ~entries_over) != '0 ||
+      (passed_sym && !passed_sym_q);
 
   always_comb begin
     if (rst_n) begin
       a_orders_total : assert (orders_total);
+      a_passed_top : assert (passed_top);
       a_regs_agree : assert (regs_agree);
       a_holds_sound : assert (holds_sound);
       a_held_alone : assert (held_alone);

@@ -248,18 +248,52 @@ module fa_alloc_in
     end
   end
 
-  // Pair arbiters. Each bank's top pair is read from its arbiter's order,
-  // and the arbiter itself picks the pair that is nominated.
+  // Pair arbiters. A pair whose group is left out for the other bank goes
+  // ahead of the bank's other pairs, because the other bank counts on it. The
+  // pairs it passes over that way go ahead of it until their own nomination,
+  // so that it cannot pass over a pair twice.
   logic      [NumPairs-1:0][NumPairs-1:0] pair_above   [NumBanks];
+  logic      [NumPairs-1:0][NumPairs-1:0] order_above  [NumBanks];
+  pair_vec_t                              first        [NumBanks];
+  pair_vec_t                              passed_q     [NumBanks];
   pair_vec_t                              pair_request [NumBanks];
   pair_vec_t                              chosen_pair  [NumBanks];
+  // verilator lint_off UNUSEDSIGNAL
+  // The arbiter only keeps the order, the choice is made here
+  pair_vec_t                              arb_grant    [NumBanks];
+  // verilator lint_on UNUSEDSIGNAL
   logic      [NumBanks-1:0]               chosen_valid;
   pair_vec_t                              top          [NumBanks];
   port_vec_t                              top_out      [NumBanks];
   port_vec_t                              top_branch   [NumBanks];
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_top
-    assign top[b] = top_pick(pair_has[b], pair_above[b]);
+    for (genvar o = 0; o < NumPorts; o++) begin : g_first
+      for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+        assign first[b][o*NumVcs+v] = left_out[1-b][o][v];
+      end
+    end
+
+    // Passed pairs, then first pairs, then the rest, each in arbiter order
+    always_comb begin
+      for (int q = 0; q < NumPairs; q++) begin
+        for (int p = 0; p < NumPairs; p++) begin
+          logic first_q;
+          logic first_p;
+          first_q = first[b][q] && !passed_q[b][q];
+          first_p = first[b][p] && !passed_q[b][p];
+          if (passed_q[b][q] != passed_q[b][p]) begin
+            order_above[b][q][p] = passed_q[b][q];
+          end else if (first_q != first_p) begin
+            order_above[b][q][p] = first_q;
+          end else begin
+            order_above[b][q][p] = pair_above[b][q][p];
+          end
+        end
+      end
+    end
+
+    assign top[b] = top_pick(pair_has[b], order_above[b]);
 
     always_comb begin
       top_out[b]    = '0;
@@ -270,16 +304,45 @@ module fa_alloc_in
       end
     end
 
+    assign chosen_pair[b] = top_pick(pair_request[b], order_above[b]);
+
     fa_lru_arb #(
         .N(NumPairs)
     ) u_pair_arb (
         .clk    (clk),
         .rst_n  (rst_n),
-        .request(pair_request[b]),
+        .request(chosen_pair[b]),
         .move   (chosen_valid[b]),
-        .grant  (chosen_pair[b]),
+        .grant  (arb_grant[b]),
         .above  (pair_above[b])
     );
+
+    // A first pair on top, or chosen after a lost clash, that has a
+    // candidate pair above it in the arbiter's order passes over every pair
+    // above it there. The nomination's clear wins over a mark.
+    pair_vec_t pass_mark;
+
+    always_comb begin
+      pass_mark = '0;
+      for (int p = 0; p < NumPairs; p++) begin
+        pair_vec_t above_pair;
+        for (int q = 0; q < NumPairs; q++) begin
+          above_pair[q] = pair_above[b][q][p];
+        end
+        if ((top[b][p] || chosen_pair[b][p]) && first[b][p] && !passed_q[b][p] &&
+            (pair_has[b] & above_pair) != '0) begin
+          pass_mark |= above_pair;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        passed_q[b] <= '0;
+      end else begin
+        passed_q[b] <= (passed_q[b] | pass_mark) & ~(chosen_pair[b] & {NumPairs{chosen_valid[b]}});
+      end
+    end
   end
 
   // Clash of the banks on one output. The entry of bank b and group v is

@@ -17,7 +17,7 @@ module fa_alloc_in_chk
     // also cover the reduced one. Every pair is counted as live here, so the
     // pair limit is above the M of the architecture.
     parameter int unsigned PairBound = NumPairs * (NumVcs + 1),
-    parameter int unsigned ProgressBound = 1241731
+    parameter int unsigned ProgressBound = 1359601
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,7 +48,10 @@ module fa_alloc_in_chk
     input logic [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] hold_q,
     input logic [BankSlots-1:0] held_pick_q[NumBanks][NumPorts][NumVcs],
     input logic [NumPairs-1:0] chosen_pair[NumBanks],
-    input logic [NumBanks-1:0] chosen_valid
+    input logic [NumBanks-1:0] chosen_valid,
+    input logic [NumPorts-1:0] chosen_branch[NumBanks],
+    input logic [NumPairs-1:0] passed_q[NumBanks],
+    input logic [NumPairs-1:0][NumPairs-1:0] pair_above[NumBanks]
 );
 
   localparam int unsigned Vc2Base = Vc2 * SlotsPerVc;
@@ -320,6 +323,46 @@ module fa_alloc_in_chk
 
   a_offer :
   assert property (disable iff (!rst_n) offer == offer_expected);
+
+  // First pairs of the owed bank and the passed marks of the pairs they pass
+  // over. Passed pairs stay a top part of the arbiter's order.
+  for (genvar b = 0; b < NumBanks; b++) begin : g_first
+    logic [NumPairs-1:0] first_pairs;
+    logic [NumPairs-1:0] pair_cand;
+    logic [NumPorts-1:0] first_out;
+    logic                passed_top;
+
+    always_comb begin
+      for (int o = 0; o < NumPorts; o++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          first_pairs[o*NumVcs+v] = left_out[1-b][o][v];
+          pair_cand[o*NumVcs+v]   = has_cand[b][o][v];
+        end
+      end
+
+      first_out = '0;
+      for (int p = 0; p < NumPairs; p++) begin
+        if (first_pairs[p] && pair_cand[p] && !passed_q[b][p]) first_out[p/NumVcs] = 1'b1;
+      end
+
+      passed_top = 1'b1;
+      for (int q = 0; q < NumPairs; q++) begin
+        for (int p = 0; p < NumPairs; p++) begin
+          if (passed_q[b][q] && pair_above[b][p][q] && !passed_q[b][p]) passed_top = 1'b0;
+        end
+      end
+    end
+
+    a_passed_top :
+    assert property (disable iff (!rst_n) passed_top);
+
+    // With a first candidate and no passed one, the bank nominates a first
+    // pair unless the other bank's nomination takes all their outputs
+    a_first_taken :
+    assert property (disable iff (!rst_n)
+        port_on && (pair_cand & passed_q[b]) == '0 && (first_out & ~chosen_branch[1-b]) != '0
+        |-> chosen_valid[b] && (chosen_pair[b] & first_pairs & pair_cand) != '0);
+  end
 
   logic [NumBanks-1:0][NumPorts-1:0][NumVcs-1:0] hold_past;
   logic [BankSlots-1:0] held_pick_past[NumBanks][NumPorts][NumVcs];

@@ -94,6 +94,8 @@ struct input {
     int held[MAX_BANKS][PORTS][VCS];
     /* Keeps of the outputs per bank, one bit per (output, group) pair */
     unsigned keep[MAX_BANKS];
+    /* Pairs passed over by a first pair, until their own nomination */
+    unsigned passed[MAX_BANKS];
 };
 
 struct output {
@@ -446,6 +448,35 @@ static unsigned left_out(const struct input *in, int bank)
     return in->keep[bank] & ~named;
 }
 
+/*
+ * A bank's pair order: passed pairs, then first pairs (groups left out for the
+ * sibling), then the rest, each in the arbiter's order. The passed pairs are a
+ * top part of the arbiter's order.
+ */
+static int pair_pick(const struct input *in, int bank, unsigned pairs)
+{
+    unsigned first = left_out(in, 1 - bank) & ~in->passed[bank];
+
+    if (pairs & in->passed[bank])
+        pairs &= in->passed[bank];
+    else if (pairs & first)
+        pairs &= first;
+    return arbiter_pick(&in->pair_above[bank][0][0], PAIRS, pairs);
+}
+
+/* A first pair on top or chosen passes over every pair above it when one of them has a candidate */
+static unsigned pair_pass(const struct input *in, int bank, int top, unsigned pairs)
+{
+    unsigned above = 0;
+
+    if (top < 0 || !(left_out(in, 1 - bank) & ~in->passed[bank] & (1u << top)))
+        return 0;
+    for (int p = 0; p < PAIRS; p++)
+        if (p != top && in->pair_above[bank][p][top])
+            above |= 1u << p;
+    return (above & pairs) ? above : 0;
+}
+
 static unsigned pairs_of(const struct input *in, const unsigned offer[SLOTS], unsigned outputs)
 {
     unsigned pairs = 0;
@@ -484,6 +515,9 @@ static void input_stage_arbiters(struct sim *sim, long cycle, struct nomination 
         int lead = 0;
         unsigned taken = 0;
         unsigned keep_off = 0;
+        unsigned pairs[MAX_BANKS];
+        unsigned passing[MAX_BANKS];
+        unsigned nominated[MAX_BANKS] = {0, 0};
 
         for (int bank = 0; bank < MAX_BANKS; bank++) {
             unsigned shut = left_out(in, bank);
@@ -491,7 +525,9 @@ static void input_stage_arbiters(struct sim *sim, long cycle, struct nomination 
             next[i][bank].valid = 0;
             for (int s = 0; s < SLOTS; s++)
                 offer[bank][s] = offer_of(sim, in, bank, s, cycle, shut);
-            top[bank] = arbiter_pick(&in->pair_above[bank][0][0], PAIRS, pairs_of(in, offer[bank], ~0u));
+            pairs[bank] = pairs_of(in, offer[bank], ~0u);
+            top[bank] = pair_pick(in, bank, pairs[bank]);
+            passing[bank] = pair_pass(in, bank, top[bank], pairs[bank]);
         }
         if (top[0] >= 0 && top[1] >= 0) {
             int x = top[0] / VCS;
@@ -507,9 +543,7 @@ static void input_stage_arbiters(struct sim *sim, long cycle, struct nomination 
 
         for (int order = 0; order < MAX_BANKS; order++) {
             int bank = order == 0 ? lead : 1 - lead;
-            int pair = order == 0 ? top[bank]
-                                  : arbiter_pick(&in->pair_above[bank][0][0], PAIRS,
-                                                 pairs_of(in, offer[bank], ~taken));
+            int pair = order == 0 ? top[bank] : pair_pick(in, bank, pairs_of(in, offer[bank], ~taken));
             struct nomination *nom = &next[i][bank];
             int output;
             int group;
@@ -520,8 +554,10 @@ static void input_stage_arbiters(struct sim *sim, long cycle, struct nomination 
             output = pair / VCS;
             group = pair % VCS;
             chosen = slot_for(in, bank, offer[bank], output, group);
+            passing[bank] |= pair_pass(in, bank, pair, pairs[bank]);
             arbiter_move(&in->pair_above[bank][0][0], PAIRS, pair);
             arbiter_move(&in->bank_above[output][0][0], ENTRIES, bank * VCS + group);
+            nominated[bank] = 1u << pair;
 
             nom->valid = 1;
             nom->slot = chosen;
@@ -534,6 +570,8 @@ static void input_stage_arbiters(struct sim *sim, long cycle, struct nomination 
                     nom->held |= 1u << o;
             taken |= nom->outputs;
         }
+        for (int bank = 0; bank < MAX_BANKS; bank++)
+            in->passed[bank] = (in->passed[bank] | passing[bank]) & ~nominated[bank];
     }
 }
 

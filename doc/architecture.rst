@@ -371,28 +371,40 @@ below our bank is also below the armed sibling. VC2 groups are never left
 out: the two banks of an input never both have a VC2 candidate, and at the
 local output a response needs no room where a request does.
 
-The other bank relies on the owed one to nominate the group. A pair whose
-group is left out for the other bank is therefore a first pair of the owed
-bank, and the bank orders its pairs as follows: passed pairs, then first
-pairs, then the rest, each part in the pair arbiter's order. The top pair,
-the clash and the chosen pair all use this order, and the arbiter itself
-still moves at the nomination only. Without first pairs the owed bank could
-take a pair at another output in the cycle in which the group's room comes
-back, and the group would get no nomination from either bank.
+A bank takes its held pairs first. A spike pair whose group holds a slot of
+the bank is a first pair, and the bank orders its pairs as follows: passed
+pairs, then first pairs, then the rest, each part in the pair arbiter's
+order. The bank takes its top pair in this order, and also the pair it falls
+back on after losing a clash. The clash itself is still settled by the
+output's entry arbiter, and the pair arbiter still moves at the nomination
+only. A held pair has a candidate only when its held slot has room, and two
+cases need it to go first. The other bank relies on an owed bank to nominate
+its group, and an owed bank always holds a slot in that group, because the
+flag is set by a held nomination and the hold ends only with the grant that
+clears the flag or with a removal. Without first pairs the owed bank could
+take a pair at another output in the cycle in which the group's room came
+back, and the group would get no nomination from either bank. The other case
+is a clash of a held slot with a slot that is not held. When bank 0 has a
+spike for east and its held slot for north, bank 1 has only its held slot for
+east and both outputs have room again, a clash at east won by bank 0 would
+leave north without a nomination.
 
 A first pair goes ahead of pairs that are above it in the arbiter, and that
-must not happen to a pair again and again. When the bank's top pair is a
-first pair and a pair with a candidate is above it in the arbiter, every pair
-above it there is marked passed (``passed_q``). A passed pair goes ahead of
-the first pairs until its own nomination clears the mark. The passed pairs are
-always a top part of the arbiter's order, because a pass marks a whole top
-part and a nomination moves its pair to the bottom and clears its mark. A pair
-is therefore passed over by a first pair at most once between two of its
-nominations. The owed bank can still fail to nominate its first pair when a
-passed pair with a candidate goes ahead of it, when another first pair of the
-bank is above it, or when it loses a clash at its output to the other bank's
-nomination of another group there. Each of these costs the group one cycle
-while the bank's other nominations go on.
+must not happen to a pair again and again. When the bank's top pair or its
+chosen pair is a first pair and some pair with a candidate is above it in the
+arbiter, every pair above it in the arbiter is marked passed (``passed_q``).
+A passed pair goes ahead of the first pairs until its own nomination clears
+the mark, and a nomination clears the mark of its pair even in a cycle that
+sets it. No pair is passed after reset, and a port disable leaves the marks
+as they are, like the arbiters. The passed pairs are always a top part of the
+arbiter's order, because a pass marks a whole top part and a nomination
+moves its pair to the bottom and clears its mark. A pair with a candidate is
+therefore passed over by a first pair at most once between two of its
+nominations, apart from the cycles in which a pair above it loses a clash.
+A bank can still fail to nominate a first pair when a passed pair with a
+candidate goes ahead of it, when another first pair of the bank is above it,
+or when it loses a clash at its output to the other bank. Each of these costs
+the group one cycle while the bank's other nominations go on.
 
 Two outcomes that the input stage cannot know when it chooses can still keep
 a bank out for its sibling in the next cycle, each costing that group at most
@@ -499,9 +511,11 @@ cycles. The bound follows from five facts.
   pair in that output's arbiter, and it cannot rise again before our top pair
   is nominated. Our top pair is ours or one of the pairs above it, except in
   the one cycle in which a first pair below ours passes over it. From then on
-  ours is passed, and only passed pairs above it go ahead of it. Each of
-  these pairs can lose one clash to each entry of the other bank at its
-  output. With V\ :sub:`o` groups at output o, M is one more than the sum
+  ours is passed, and only passed pairs above it go ahead of it. A first pair
+  that the bank falls back on after its top pair lost a clash can pass over
+  ours as well, but that cycle is already counted by the clash. Each of our
+  pair and the pairs above it can lose one clash to each entry of the other
+  bank at its output. With V\ :sub:`o` groups at output o, M is one more than the sum
   over the outputs of V\ :sub:`o` (V\ :sub:`o` + 1).
 * A held slot is granted by its K-th nomination that is not kept out by an
   owed requester above it, K = (R + 1) (V + 1) for R requesters. A requester
@@ -552,12 +566,14 @@ cycles. The bound follows from five facts.
   pairs at other outputs with a branch in our group. During a hold only the
   held slot has a branch in the group, and its grant ends the hold, at most G
   times. A pair at another output whose nomination carries a branch in our
-  group was chosen while our pair had a candidate, so it drops below our pair
-  and cannot carry such a branch again before our pair is nominated or a hold
-  ends. Between two of those 3 G events each of the P' pairs therefore gives
-  at most one grant, and there are at most 3 G + (3 G + 1) P' grants and one
-  stretch more. Every branch leaves within
-  N = G (K + J + 2) M + (3 G + 1) (P' + 1) (K + J) M of its cycles with room.
+  group was chosen while our pair had a candidate. If it was above ours, it
+  drops below our pair and cannot carry such a branch again before our pair
+  is nominated or a hold ends. If it was a first pair below ours, it marked
+  ours passed, and no first pair goes ahead of ours again before our pair is
+  nominated. Between two of those 3 G events the P' pairs therefore give at
+  most P' + 1 grants, and there are at most 3 G + (3 G + 1) (P' + 1) grants
+  and one stretch more. Every branch leaves within
+  N = G (K + J + 2) M + (3 G + 1) (P' + 2) (K + J) M of its cycles with room.
   P' is the number of pairs of the local input at the other outputs, 11 at a
   torus output and 12 at the local output in the shipped build, 5 and 6 in
   the reduced one. The bound is far looser than the waits we see, because it
@@ -577,10 +593,10 @@ is why the count assumes none. The last column counts these cycles as well.
 =====================  ===  ===  ===  ===  ===  ===  ===  ===  =========  ===========
 Build, output          P    V    R    G    P'   M    K    J    N          With tokens
 =====================  ===  ===  ===  ===  ===  ===  ===  ===  =========  ===========
-Shipped, torus output  5    3    8    8    11   55   36   35   1,203,620  1,203,843
-Shipped, local output  5    2    10   8    12   55   33   36   1,264,615  1,264,726
-Reduced, torus output  3    3    4    2    5    31   20   15   47,864     47,991
-Reduced, local output  3    2    6    2    6    31   21   20   64,945     65,008
+Shipped, torus output  5    3    8    8    11   55   36   35   1,301,245  1,301,468
+Shipped, local output  5    2    10   8    12   55   33   36   1,359,490  1,359,601
+Reduced, torus output  3    3    4    2    5    31   20   15   55,459     55,586
+Reduced, local output  3    2    6    2    6    31   21   20   73,842     73,905
 =====================  ===  ===  ===  ===  ===  ===  ===  ===  =========  ===========
 
 The reduced build is the one of the formal proofs (east, west and local, 2
@@ -597,7 +613,7 @@ takes both pools), so G is a bank's share of two pools.
 In simulation ``a_progress_bound`` of ``fa_alloc_in_chk`` counts every cycle
 with room of every pending branch as the input stage sees it, token and marker
 cycles included, and fires when a count reaches ``ProgressBound``, which is
-1,264,726, the largest shipped figure of the last column. The same limit applies
+1,359,601, the largest shipped figure of the last column. The same limit applies
 at every output and in both builds, and to VC2 branches too, although no bound
 follows for VC2 (see the open cases below), so a failure on a VC2 branch can
 be one of those cases and not a fault of the allocator.
@@ -619,7 +635,7 @@ following waits are open:
   the head in the same way at the local output, so this holds at every
   output.
 * At the local output the argument would give (K + J + R + 2) M cycles with
-  room, 4,374 in the shipped build and 1,470 in the reduced one, if no marker
+  room, 4,455 in the shipped build and 1,519 in the reduced one, if no marker
   met a nomination of the head. Nothing limits those markers, as the first
   case shows, so this is no bound. A response needs no room, but it loses to
   a request above it that asks with room, and an owed request above it keeps
@@ -702,7 +718,7 @@ pass it. If east is disabled instead, the branch is removed and counted
 With one nomination per input, the cycle model of "Throughput" in the interface
 specification left east at 73% busy on one seed under the weighted load,
 close to 70%. With two banks and the rules above, every output is
-busy in at least 84.0% of the cycles in that model (``make alloc-model``), at
+busy in at least 84.2% of the cycles in that model (``make alloc-model``), at
 the cost of a second macro and a second read port per input, a ten-source
 column per output and a second slot to free per input and cycle.
 

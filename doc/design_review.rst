@@ -805,15 +805,17 @@ independent review of the progress argument.
        the input's other bank is owed there and above it (``keep``), and the
        input stage leaves that group out of the bank's candidates unless the
        other bank's nomination at the output names it (architecture, "Input
-       stage"). The rule removes the kept branch from every nomination. The
-       owed bank takes the left-out group as a first pair ahead of its other
-       pairs, because with multicast slots that cross between two one-credit
-       outputs it could otherwise take its pair at the other output in the
-       cycle in which the group's room came back, and neither bank nominated
-       the group. A pair that a first pair passes over goes ahead of the
+       stage"). The rule removes the kept branch from every nomination. A
+       bank takes the pairs of its held spike groups first, because with
+       multicast slots that cross between two one-credit outputs an owed bank
+       could otherwise take its pair at the other output in the cycle in
+       which its group's room came back, and a clash of a held slot with one
+       that is not held could leave the held slot's other output without a
+       nomination. A pair that a first pair passes over goes ahead of the
        first pairs until its next nomination, so fact 1 of the progress bound
-       grows by one cycle. The bound gains a fifth fact for the cycles left
-       out, and N grows to 1,203,843 at a torus output. A rule that gave the
+       grows by one cycle and fact 5 by one grant between two nominations of
+       the pair. The bound gains a fifth fact for the cycles left out, and N
+       grows to 1,301,468 at a torus output. A rule that gave the
        clash to the bank the output stage serves first was dropped, because
        it left the lost cycle where the banks' top pairs cross and broke the
        step fact of ``formal-progress-in``.

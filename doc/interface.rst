@@ -730,25 +730,25 @@ delay costs.
      - 95.0%
    * - Two banks, arbiters (shipped)
      - 1
-     - 84.6%
-     - 87.7%
-     - 89.1%
-     - 90.9%
-     - 97.9%
+     - 87.4%
+     - 86.0%
+     - 93.0%
+     - 91.6%
+     - 99.4%
    * - Two banks, arbiters (shipped)
      - 2
-     - 86.8%
-     - 87.5%
-     - 90.6%
-     - 90.2%
-     - 97.0%
+     - 87.3%
+     - 87.0%
+     - 92.5%
+     - 90.4%
+     - 97.8%
    * - Two banks, arbiters (shipped)
      - 3
-     - 88.4%
-     - 84.0%
-     - 89.4%
-     - 89.6%
-     - 98.4%
+     - 84.2%
+     - 86.3%
+     - 91.1%
+     - 91.6%
+     - 96.0%
 
 An earlier run of the model left the second bank's nomination record
 uninitialised in the one-nomination form, and a stale slot number from it was
@@ -756,7 +756,7 @@ sometimes kept out of the candidates. It gave east 73.0% on seed 1. The figures
 above are from the corrected model. Over 200,000 measured cycles
 (``make alloc-model ALLOC_WINDOW=200000``) one nomination with the exclusion
 clears 75% by about one point, two banks with the rules of P6 and P7 stay at
-88% or more, and two banks with the shipped rules at 85.7% or more (east,
+88% or more, and two banks with the shipped rules at 86.0% or more (east,
 seed 3). The shipped rules cost about two points of the busiest outputs
 against P6 and P7, because they give every waiting branch a bound.
 
@@ -777,13 +777,16 @@ The shipped rules, which the RTL follows, are:
   the lowest on top.
 * Each bank has an arbiter over its (output, group) pairs and takes the top
   pair with a candidate, in this order: passed pairs, then first pairs, then
-  the rest, each part in the arbiter's order. A first pair is one whose group
-  the other bank is left out of for this bank (below). When the top pair is a
-  first pair and a pair with a candidate is above it in the arbiter, every
-  pair above it there becomes passed until its own nomination. When both banks take a pair at the same output, an
+  the rest, each part in the arbiter's order. A first pair of a bank is a
+  pair of a spike group that holds a slot of the bank (below). When the top
+  pair or the chosen pair is a first pair and a pair
+  with a candidate is above it in the arbiter, every pair above it in the
+  arbiter becomes passed. A nomination clears the mark of its pair, even in
+  a cycle that sets it. No pair is passed after reset, and a port disable
+  leaves the marks as they are. When both banks take a pair at the same output, an
   arbiter of that output over the (bank, group) entries of both banks decides
-  which bank keeps it, and the other bank takes its top pair among the
-  outputs left. A bank nominates the slot of its pair with every candidate
+  which bank keeps it, and the other bank takes its top pair (in the same
+  order) among the outputs left. A bank nominates the slot of its pair with every candidate
   branch, leaving out the other bank's output. Both arbiters move at the
   nomination.
 * The slot is the group's held slot if it has one, and otherwise the first
@@ -839,8 +842,8 @@ any source and destination. The guarantees that hold under contention are:
   longest without a grant in the chosen group, and the group that has gone
   longest among those with a requester, except that a requester owed after a
   miss of its held slot is served before those below it. A pending spike
-  branch leaves within 1,203,843 of its cycles with room at a torus output
-  and 1,264,726 at the local output (47,991 and 65,008 in the reduced build
+  branch leaves within 1,301,468 of its cycles with room at a torus output
+  and 1,359,601 at the local output (55,586 and 73,905 in the reduced build
   of the proofs), provided that no port is disabled and ``FLUSH.PARITY`` is not
   written while it waits. Room is taken as the input stage sees it, the count
   starts in the cycle in which the slot is routed, and it includes the cycles

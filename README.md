@@ -237,7 +237,7 @@ figures count Verilator's points (a line point is a block of statements, a
 branch point one arm of a condition). The cycle model of the allocator
 (`make alloc-model`) fixed the allocator's form before its RTL was written.
 With the shipped rules and two slot memory banks per input it keeps every
-output at least 84.0% busy under the weighted load on seeds 1 to 3, while one
+output at least 84.2% busy under the weighted load on seeds 1 to 3, while one
 nomination per input with the rules of design review P6 and P7 leaves the
 lowest output at 65.4% to 67.3%. Its figures are in "Throughput" of the specification. `make model` checks the flush protocol
 models, the flush pipeline model and the VC2 flow-control model, each with
@@ -287,8 +287,8 @@ the suite, and `make ci` lists it without counting it.
   listed as known. Whether the target or the turn rules change is for the
   customer to settle.
 - VC2 waits have no bound (architecture, "Progress bound", and design review
-  P15). The bound of the architecture covers spike branches only (N = 1,203,843
-  cycles with room at a shipped torus output and 1,264,726 at the local output,
+  P15). The bound of the architecture covers spike branches only (N = 1,301,468
+  cycles with room at a shipped torus output and 1,359,601 at the local output,
   tokens and markers included, with no port disable and no `FLUSH.PARITY`
   write during the wait). No bound follows for a VC2 flit at any output, in
   these schedules, none of which a test or model has run:
@@ -320,7 +320,7 @@ the suite, and `make ci` lists it without counting it.
   follows from them by counting. A proof with the summed measure did not close
   in 15 minutes. The counts are asserted in simulation by `fa_alloc_in_chk`
   (`a_pair_bound` with a limit of 60, above M = 55 because the checker takes
-  every pair as live, and `a_progress_bound` with N = 1,264,726, the largest
+  every pair as live, and `a_progress_bound` with N = 1,359,601, the largest
   shipped figure) and `fa_alloc_grant_chk` (`a_miss_bound` with K). A count of
   over a million cycles is far beyond any test, so `a_progress_bound` now
   finds only a wait that never ends within a run. `a_progress_bound` counts

@@ -690,6 +690,7 @@ module tb_router;
     `include "tb_router_lru.svh"
     `include "tb_router_owed.svh"
     `include "tb_router_credit_loop.svh"
+    `include "tb_router_credit_cross.svh"
   endclass
 
   router_env env = new;

@@ -1403,6 +1403,7 @@ task automatic run_test(string name);
     "lru_all_requesters": test_lru_all_requesters();
     "owed_starvation": test_owed_starvation();
     "one_credit_loop": test_one_credit_loop();
+    "one_credit_cross": test_one_credit_cross();
     default: fail("tb", {"unknown test ", name});
   endcase
 endtask

@@ -307,8 +307,8 @@ slot with every branch that has room. The pair arbiter moves at the
 nomination. A pair that is passed over therefore has the chosen pair below it
 until it is nominated itself, whichever output the chosen pair belongs to and
 however rarely our group has room. The one exception is a first pair, which
-can go ahead of the arbiter's order once for each pair it passes over (see
-the rule for owed banks below).
+can pass over a pair at most once between two of that pair's nominations
+(see first pairs below).
 
 The two nominations of an input must name disjoint outputs. When both banks
 take a pair at the same output, a second arbiter of that output settles it.
@@ -379,15 +379,17 @@ back on after losing a clash. The clash itself is still settled by the
 output's entry arbiter, and the pair arbiter still moves at the nomination
 only. A held pair has a candidate only when its held slot has room, and two
 cases need it to go first. The other bank relies on an owed bank to nominate
-its group, and an owed bank always holds a slot in that group, because the
-flag is set by a held nomination and the hold ends only with the grant that
-clears the flag or with a removal. Without first pairs the owed bank could
-take a pair at another output in the cycle in which the group's room came
-back, and the group would get no nomination from either bank. The other case
-is a clash of a held slot with a slot that is not held. When bank 0 has a
-spike for east and its held slot for north, bank 1 has only its held slot for
-east and both outputs have room again, a clash at east won by bank 0 would
-leave north without a nomination.
+its group, and an owed bank always holds a slot there (fact 5 of "Progress
+bound"). Without first pairs the owed bank could take a pair at another
+output in the cycle in which the group's room came back, and the group would
+get no nomination from either bank. The other case is a bank with an unheld
+spike for east and its held slot for north, while the other bank has only its
+held slot for east. When both outputs have room again, a clash at east won by
+the first bank would leave north without a nomination, and with first pairs
+the two banks take north and east. Clashes that first pairs do not settle
+still cost a cycle: when the bank that wins a clash has no held slot at
+another output, or two held slots in the arbiter's order, the other bank can
+be left with nothing while the winner's other output gets no nomination.
 
 A first pair goes ahead of pairs that are above it in the arbiter, and that
 must not happen to a pair again and again. When the bank's top pair or its
@@ -395,7 +397,9 @@ chosen pair is a first pair and some pair with a candidate is above it in the
 arbiter, every pair above it in the arbiter is marked passed (``passed_q``).
 A passed pair goes ahead of the first pairs until its own nomination clears
 the mark, and a nomination clears the mark of its pair even in a cycle that
-sets it. No pair is passed after reset, and a port disable leaves the marks
+sets it. A pair that is both passed and first counts as passed. Candidates at
+every output count for the mark, also those at an output that the other
+bank takes in that cycle. No pair is passed after reset, and a port disable leaves the marks
 as they are, like the arbiters. The passed pairs are always a top part of the
 arbiter's order, because a pass marks a whole top part and a nomination
 moves its pair to the bottom and clears its mark. A pair with a candidate is
@@ -433,11 +437,7 @@ owed in turn. The banks take turns in this way, and every waiting flit is on
 the link three cycles after the pulse that frees its credit. The rule removes
 the kept branch from every nomination of the bank, not only from a clash. It
 also covers multicast slots that cross between two outputs with one credit
-each. When the local input sends spikes of a tree to east and north, bank 1
-can be owed at east and above bank 0 while bank 0 holds a slot for north. In
-the cycle in which east's credit is back, bank 0 is left out of east, and
-bank 1 takes east as its first pair and not its own slot for north, so that
-bank 0 nominates north.
+each, because the owed bank takes its held pair first.
 
 Output stage
 ~~~~~~~~~~~~
@@ -718,7 +718,7 @@ pass it. If east is disabled instead, the branch is removed and counted
 With one nomination per input, the cycle model of "Throughput" in the interface
 specification left east at 73% busy on one seed under the weighted load,
 close to 70%. With two banks and the rules above, every output is
-busy in at least 84.2% of the cycles in that model (``make alloc-model``), at
+busy in at least 83.6% of the cycles in that model (``make alloc-model``), at
 the cost of a second macro and a second read port per input, a ten-source
 column per output and a second slot to free per input and cycle.
 

@@ -811,19 +811,21 @@ independent review of the progress argument.
        could otherwise take its pair at the other output in the cycle in
        which its group's room came back, and a clash of a held slot with one
        that is not held could leave the held slot's other output without a
-       nomination. A pair that a first pair passes over goes ahead of the
-       first pairs until its next nomination, so fact 1 of the progress bound
-       grows by one cycle and fact 5 by one grant between two nominations of
-       the pair. The bound gains a fifth fact for the cycles left out, and N
-       grows to 1,301,468 at a torus output. A rule that gave the
-       clash to the bank the output stage serves first was dropped, because
-       it left the lost cycle where the banks' top pairs cross and broke the
-       step fact of ``formal-progress-in``.
+       nomination. Clashes that first pairs do not settle still cost a cycle
+       (README, "Known issues"). A pair that a first pair passes over
+       goes ahead of the first pairs until its next nomination, so fact 1 of
+       the progress bound grows by one cycle and fact 5 by one grant between
+       two nominations of the pair. The bound gains a fifth fact for the
+       cycles left out, and N grows to 1,301,468 at a torus output. A rule
+       that gave the clash to the bank the output stage serves first was
+       dropped, because it left the lost cycle where the banks' top pairs
+       cross and broke the step fact of ``formal-progress-in``.
      - ``router.one_credit_loop`` (four cases), ``router.one_credit_cross``
-       (multicast trees to east and north), ``a_keep_sound``,
+       (multicast trees to east and north, three cases), ``a_keep_sound``,
        ``a_keep_obeyed`` and ``a_sibling_foreseen`` of
-       ``fa_alloc_grant_chk`` in every simulation, ``formal-progress-in``
-       with ``keep`` free
+       ``fa_alloc_grant_chk`` and ``a_first_taken`` and ``a_passed_top`` of
+       ``fa_alloc_in_chk`` in every simulation, ``formal-progress-in`` with
+       ``keep`` free and the passed mark in its measure
 
 Formal proofs
 -------------

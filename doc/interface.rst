@@ -730,25 +730,25 @@ delay costs.
      - 95.0%
    * - Two banks, arbiters (shipped)
      - 1
-     - 87.4%
-     - 86.0%
-     - 93.0%
-     - 91.6%
-     - 99.4%
+     - 88.4%
+     - 83.6%
+     - 90.3%
+     - 91.8%
+     - 98.1%
    * - Two banks, arbiters (shipped)
      - 2
-     - 87.3%
-     - 87.0%
-     - 92.5%
-     - 90.4%
-     - 97.8%
+     - 89.6%
+     - 85.0%
+     - 91.2%
+     - 89.4%
+     - 99.5%
    * - Two banks, arbiters (shipped)
      - 3
-     - 84.2%
-     - 86.3%
-     - 91.1%
-     - 91.6%
-     - 96.0%
+     - 87.0%
+     - 87.0%
+     - 90.7%
+     - 92.0%
+     - 96.9%
 
 An earlier run of the model left the second bank's nomination record
 uninitialised in the one-nomination form, and a stale slot number from it was
@@ -781,9 +781,10 @@ The shipped rules, which the RTL follows, are:
   pair of a spike group that holds a slot of the bank (below). When the top
   pair or the chosen pair is a first pair and a pair
   with a candidate is above it in the arbiter, every pair above it in the
-  arbiter becomes passed. A nomination clears the mark of its pair, even in
-  a cycle that sets it. No pair is passed after reset, and a port disable
-  leaves the marks as they are. When both banks take a pair at the same output, an
+  arbiter becomes passed, counting candidates at every output. A pair that
+  is both passed and first counts as passed. A nomination clears the mark of
+  its pair, even in a cycle that sets it. No pair is passed after reset, and
+  a port disable leaves the marks as they are. When both banks take a pair at the same output, an
   arbiter of that output over the (bank, group) entries of both banks decides
   which bank keeps it, and the other bank takes its top pair (in the same
   order) among the outputs left. A bank nominates the slot of its pair with every candidate

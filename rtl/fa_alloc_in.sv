@@ -248,10 +248,11 @@ module fa_alloc_in
     end
   end
 
-  // Pair arbiters. A pair whose group is left out for the other bank goes
-  // ahead of the bank's other pairs, because the other bank counts on it. The
-  // pairs it passes over that way go ahead of it until their own nomination,
-  // so that it cannot pass over a pair twice.
+  // Pair arbiters. The pairs of held spike groups go ahead of the bank's
+  // other pairs, because an owed bank holds a slot and its sibling is left
+  // out for it, and because a held slot may have no other way out in a clash.
+  // The pairs passed over that way go ahead of them until their own
+  // nomination, so that no pair is passed over twice.
   logic      [NumPairs-1:0][NumPairs-1:0] pair_above   [NumBanks];
   logic      [NumPairs-1:0][NumPairs-1:0] order_above  [NumBanks];
   pair_vec_t                              first        [NumBanks];
@@ -270,7 +271,11 @@ module fa_alloc_in
   for (genvar b = 0; b < NumBanks; b++) begin : g_top
     for (genvar o = 0; o < NumPorts; o++) begin : g_first
       for (genvar v = 0; v < NumVcs; v++) begin : g_vc
-        assign first[b][o*NumVcs+v] = left_out[1-b][o][v];
+        if (v == Vc2 || (o == PortLocal && v != Vc0)) begin : g_open
+          assign first[b][o*NumVcs+v] = 1'b0;
+        end else begin : g_spike
+          assign first[b][o*NumVcs+v] = hold_q[b][o][v];
+        end
       end
     end
 

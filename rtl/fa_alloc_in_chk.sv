@@ -324,8 +324,8 @@ module fa_alloc_in_chk
   a_offer :
   assert property (disable iff (!rst_n) offer == offer_expected);
 
-  // First pairs of the owed bank and the passed marks of the pairs they pass
-  // over. Passed pairs stay a top part of the arbiter's order.
+  // First pairs, those of held spike groups, and the passed marks of the
+  // pairs they pass over. Passed pairs stay a top part of the arbiter's order.
   for (genvar b = 0; b < NumBanks; b++) begin : g_first
     logic [NumPairs-1:0] first_pairs;
     logic [NumPairs-1:0] pair_cand;
@@ -335,7 +335,7 @@ module fa_alloc_in_chk
     always_comb begin
       for (int o = 0; o < NumPorts; o++) begin
         for (int v = 0; v < NumVcs; v++) begin
-          first_pairs[o*NumVcs+v] = left_out[1-b][o][v];
+          first_pairs[o*NumVcs+v] = hold_q[b][o][v] && v != Vc2 && (o != PortLocal || v == Vc0);
           pair_cand[o*NumVcs+v]   = has_cand[b][o][v];
         end
       end

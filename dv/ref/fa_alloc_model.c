@@ -448,14 +448,25 @@ static unsigned left_out(const struct input *in, int bank)
     return in->keep[bank] & ~named;
 }
 
+/* Pairs of the bank's held spike groups */
+static unsigned first_pairs(const struct input *in, int bank)
+{
+    unsigned first = 0;
+
+    for (int o = 0; o < PORTS; o++)
+        for (int g = 0; g < (o == LOCAL ? 1 : SPIKE_VCS); g++)
+            if (in->held[bank][o][g])
+                first |= 1u << (o * VCS + g);
+    return first;
+}
+
 /*
- * A bank's pair order: passed pairs, then first pairs (groups left out for the
- * sibling), then the rest, each in the arbiter's order. The passed pairs are a
- * top part of the arbiter's order.
+ * A bank's pair order: passed pairs, then first pairs, then the rest, each in
+ * the arbiter's order. The passed pairs are a top part of the arbiter's order.
  */
 static int pair_pick(const struct input *in, int bank, unsigned pairs)
 {
-    unsigned first = left_out(in, 1 - bank) & ~in->passed[bank];
+    unsigned first = first_pairs(in, bank) & ~in->passed[bank];
 
     if (pairs & in->passed[bank])
         pairs &= in->passed[bank];
@@ -469,7 +480,7 @@ static unsigned pair_pass(const struct input *in, int bank, int top, unsigned pa
 {
     unsigned above = 0;
 
-    if (top < 0 || !(left_out(in, 1 - bank) & ~in->passed[bank] & (1u << top)))
+    if (top < 0 || !(first_pairs(in, bank) & ~in->passed[bank] & (1u << top)))
         return 0;
     for (int p = 0; p < PAIRS; p++)
         if (p != top && in->pair_above[bank][p][top])

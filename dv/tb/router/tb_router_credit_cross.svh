@@ -29,11 +29,11 @@ task automatic cross_case(string name, int trees[$], int count, int min_crossed 
   loop_report(name, East, sent[East] - 1);
   loop_report(name, North, sent[North] - 1);
   foreach (loop_crossed[i]) pulses = {pulses, i == 0 ? ", " : "; ", loop_crossed[i]};
-  $display("%s: local banks owed across east and north at %0d credit pulses%s", name,
+  $display("%s: a local bank owed at one of east and north and the other holding at the other at %0d credit pulses%s", name,
            loop_crossed.size(), pulses);
   if (loop_crossed.size() < min_crossed)
     loop_failures.push_back($sformatf(
-        "%s: local banks owed across east and north at %0d credit pulses, the case needs %0d",
+        "%s: a local bank owed at one output and the other holding at the other at %0d credit pulses, the case needs %0d",
         name, loop_crossed.size(), min_crossed));
 
   loop_close(step);
@@ -46,4 +46,13 @@ task automatic test_one_credit_cross();
   cross_case("trees 1, 2, 3", '{1, 2, 3}, 18);
   cross_case("trees 1, 2, 1, 3", '{1, 2, 1, 3}, 18);
   foreach (loop_failures[i]) fail("one_credit_cross", loop_failures[i]);
+endtask
+
+// A clash at east that the held pairs do not settle. Near the end of the
+// burst the bank that wins east has no held slot at north, the other bank has
+// nothing else, and a north flit leaves four cycles after its pulse.
+task automatic test_one_credit_clash();
+  loop_failures.delete();
+  cross_case("trees 2, 1, 1", '{2, 1, 1}, 18);
+  foreach (loop_failures[i]) fail("one_credit_clash", loop_failures[i]);
 endtask

@@ -24,11 +24,18 @@ function automatic bit local_banks_hold(int port);
       dut.router.g_input[Local].u_input_slice.u_alloc_in.hold_q[1][port][0];
 endfunction
 
-// One local bank owed in VC0 at east and the other at north
+// One local bank owed in VC0 at east or north while the other holds a slot
+// for VC0 of the other output
 function automatic bit local_owed_crossed();
-  logic [1:0] east = dut.router.g_output[East].u_output_slice.u_alloc_out.u_grant.owed_q[0][2*Local+:2];
-  logic [1:0] north = dut.router.g_output[North].u_output_slice.u_alloc_out.u_grant.owed_q[0][2*Local+:2];
-  return (east[0] && north[1]) || (east[1] && north[0]);
+  logic [1:0] east_owed = dut.router.g_output[East].u_output_slice.u_alloc_out.u_grant.owed_q[0][2*Local+:2];
+  logic [1:0] north_owed = dut.router.g_output[North].u_output_slice.u_alloc_out.u_grant.owed_q[0][2*Local+:2];
+  logic [1:0] east_held, north_held;
+  for (int b = 0; b < 2; b++) begin
+    east_held[b] = dut.router.g_input[Local].u_input_slice.u_alloc_in.hold_q[b][East][0];
+    north_held[b] = dut.router.g_input[Local].u_input_slice.u_alloc_in.hold_q[b][North][0];
+  end
+  return (east_owed[0] && north_held[1]) || (east_owed[1] && north_held[0]) ||
+      (north_owed[0] && east_held[1]) || (north_owed[1] && east_held[0]);
 endfunction
 
 function automatic void loop_arrival(int unsigned id);

@@ -1404,6 +1404,7 @@ task automatic run_test(string name);
     "owed_starvation": test_owed_starvation();
     "one_credit_loop": test_one_credit_loop();
     "one_credit_cross": test_one_credit_cross();
+    "one_credit_clash": test_one_credit_clash();
     default: fail("tb", {"unknown test ", name});
   endcase
 endtask

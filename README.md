@@ -237,7 +237,7 @@ figures count Verilator's points (a line point is a block of statements, a
 branch point one arm of a condition). The cycle model of the allocator
 (`make alloc-model`) fixed the allocator's form before its RTL was written.
 With the shipped rules and two slot memory banks per input it keeps every
-output at least 84.2% busy under the weighted load on seeds 1 to 3, while one
+output at least 83.6% busy under the weighted load on seeds 1 to 3, while one
 nomination per input with the rules of design review P6 and P7 leaves the
 lowest output at 65.4% to 67.3%. Its figures are in "Throughput" of the specification. `make model` checks the flush protocol
 models, the flush pipeline model and the VC2 flow-control model, each with
@@ -259,8 +259,20 @@ the suite, and `make ci` lists it without counting it.
   cannot know when it chooses can still keep a bank out for its owed sibling
   for one cycle: the sibling's nomination names the group and is not granted,
   or the bank's own nomination is granted and puts the owed sibling above it.
-  `a_sibling_foreseen` allows exactly these. No test measures how often they
+  `a_sibling_foreseen` allows exactly these. A bank can also fail to nominate
+  a held pair with room for one cycle when a passed pair goes ahead of it,
+  when another of its held pairs is above it, or when it loses a clash at
+  the output (architecture, "Input stage"). No test measures how often these
   occur.
+- A clash of the two banks of an input that the held pairs do not settle
+  still costs a one-credit output a cycle. When the core sends trees 2, 1, 1
+  in turn (east, east and north, east and north) with one credit on east and
+  north, the bank that wins a clash at east near the end of the burst has no
+  held slot at north, the other bank has nothing else, and one north flit
+  leaves four cycles after its credit pulse instead of three.
+  `router.one_credit_clash` shows it and is listed as known. A clash rule
+  that gives the output to a bank with no other candidate would need a mark
+  per entry to keep the wait of the other bank bounded, and was not made.
 - The synthesis with the slice hierarchy kept misses its +250 ps target, with
   a worst setup slack of +172.8 ps at the slow corner (`make synth-slices`).
   Two attempts were made. The first left +188 ps on a path from an input

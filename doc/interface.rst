@@ -756,7 +756,7 @@ sometimes kept out of the candidates. It gave east 73.0% on seed 1. The figures
 above are from the corrected model. Over 200,000 measured cycles
 (``make alloc-model ALLOC_WINDOW=200000``) one nomination with the exclusion
 clears 75% by about one point, two banks with the rules of P6 and P7 stay at
-88% or more, and two banks with the shipped rules at 86.0% or more (east,
+88% or more, and two banks with the shipped rules at 86.2% or more (east,
 seed 3). The shipped rules cost about two points of the busiest outputs
 against P6 and P7, because they give every waiting branch a bound.
 

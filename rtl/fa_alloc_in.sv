@@ -1,9 +1,9 @@
 // Input stage of the allocator for one input. In cycle 1 each slot memory bank
-// takes its least recently nominated (output, group) pair that has a
-// candidate, and nominates a slot of that group with every branch that has
-// room. When both banks take the same output, an arbiter of that output over
-// the entries of both banks decides, and the other bank takes its next pair.
-// The outcome, a cycle later, starts or ends the hold of a missed slot.
+// takes its least recently nominated (output, group) pair with a candidate,
+// held spike groups first, and nominates a slot of that group with every
+// branch that has room. When both banks take one output, an arbiter of that
+// output over the entries of both banks decides, and the other bank takes its
+// next pair. The outcome, a cycle later, starts or ends a missed slot's hold.
 
 module fa_alloc_in
   import fa_pkg::*;

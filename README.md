@@ -48,8 +48,9 @@ Its `ID` register reads `0x46410181`.
 - Multicast allocation over two cycles. Each input keeps its flits in two
   `fakeregfile_64x64` slot memory banks and nominates up to two slots per
   cycle toward disjoint outputs, each bank taking its least recently
-  nominated (output, group) pair. Each output grants one nomination with
-  least-recently-used arbiters over its groups and its ten bank requesters.
+  nominated (output, group) pair, held spike groups first. Each output
+  grants one nomination with least-recently-used arbiters over its groups
+  and its ten bank requesters.
   A slot that misses is held in its group, and a held requester that keeps
   missing is owed and keeps its group from the requesters below it. Every
   spike branch leaves within a stated number of its cycles with room. A
@@ -196,7 +197,7 @@ by the make target named beside it.
 | Output busy with all five inputs saturated by uniform random single-destination spikes, each to an output its input may reach | at least 70% on every output | not met (see known issues). East 37.1%, west 35.0%, north 75.4%, south 79.3%, local 100.0% (seed 1). With seed 2 east 37.0% and west 38.1%, with seed 3 east 36.2% and west 38.4%, and north, south and local at 77.4% or more with both | `make test` (`router.saturation_uniform` seeds 1, 2 and 3, listed as known) |
 | Output busy under the weighted saturation load, which offers every output one flit per cycle and is not the load of the target above | none in the requirements, 70% on every output in the test | east 84.0%, west 85.6%, north 88.6%, south 91.0%, local 97.3% (seed 1). Lowest output 83.9% (west) with seed 2 and 82.6% (west) with seed 3 | `make test` (`router.saturation` seeds 1, 2 and 3) |
 | Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | 46 cycles against a bound of 50 (longest path 14 links) | `make test` (`torus.release_latency`) |
-| Clock, ASAP7 slow corner, flat synthesis | 400 MHz (2.5 ns), no negative slack | worst setup slack +445.8 ps (`rst_n` to `pslverr`), no negative slack, 87,683 cells, 30,587 um2, on the RTL of this tree | `make synth` |
+| Clock, ASAP7 slow corner, flat synthesis | 400 MHz (2.5 ns), no negative slack | worst setup slack +354.6 ps (`rst_n` to `pslverr`), no negative slack, 91,144 cells, 30,921 um2, on the RTL of this tree | `make synth` |
 | Clock, ASAP7 slow corner, synthesis with the slice hierarchy kept | at least +250 ps worst setup slack | not met. +172.8 ps (see known issues) | `make synth-slices` |
 | Line coverage of the RTL | at least 90% | 98.9% (259 of 262 points) | `make coverage` |
 | Branch coverage of the RTL | at least 90% | 96.5% (of 260 points) | `make coverage` |
@@ -205,29 +206,29 @@ by the make target named beside it.
 | Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 34 rows: 30 killed, 2 proved equivalent by eqy (M11, M28), 2 waived (M09, M43, see known issues). The first 33 in the two-core run of commit b5279cf, and M45, added with the `keep` rule, killed by `mc_alloc.eligibility.1` on this tree's RTL | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
-| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met by all six blocks (table below). The output slice, local slice, flush unit and management unit were laid out from this tree's RTL of those blocks, the two input slices from the RTL before the `keep` signal, and they have not been laid out since (see known issues) | `make pnr` |
+| Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met by all six blocks (table below), each laid out from this tree's RTL of the block | `make pnr` |
 
 Block layouts, each from `make pnr BLOCK=<block>` and read by `make pnr-check`
 (slack in ps against the block's budgets in the SDC, cells without fillers and
 tap cells, area of the die), all under the constraints of this tree. Each
-block was laid out from the commit in its row. The output slice and local
-slice (84b615f), the flush unit (fa908f0) and the management unit (326a617,
-only its checker changed after it) have the synthesized RTL and constraints
-of this tree. The input slices (e0f8e8e) are of the RTL before the output
-stages sent `keep` to the input stages, which changed them.
+block was laid out from the commit in its row, and each has the synthesized
+RTL and constraints of this tree: the input slices (ce7aff8, only a comment
+of the input stage changed after it), the output slice and local slice
+(84b615f), the flush unit (fa908f0) and the management unit (326a617, only
+its checker changed after it).
 
 | Block | Commit | Cells | Macros | Area (um2) | WC setup | BC setup | WC hold | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `fa_input_slice` (east, with its three macros) | e0f8e8e | 17,323 | 3 | 11,776 | +17.1 | +95.5 | +39.1 | +20.5 | 0 | 0 |
-| `fa_input_slice_local` (with its three macros) | e0f8e8e | 18,317 | 3 | 11,776 | +12.7 | +95.5 | +41.8 | +22.2 | 0 | 0 |
+| `fa_input_slice` (east, with its three macros) | ce7aff8 | 18,472 | 3 | 11,776 | +10.3 | +94.2 | +49.1 | +26.1 | 0 | 0 |
+| `fa_input_slice_local` (with its three macros) | ce7aff8 | 18,601 | 3 | 11,776 | +19.3 | +94.9 | +45.6 | +23.2 | 0 | 0 |
 | `fa_output_slice` (east) | 84b615f | 2,733 | 0 | 2,042 | +35.0 | +193.5 | +44.8 | +29.0 | 0 | 0 |
 | `fa_local_slice` | 84b615f | 4,971 | 0 | 2,701 | +75.5 | +197.7 | +53.0 | +22.5 | 0 | 0 |
 | `fa_flush_unit` | fa908f0 | 690 | 0 | 217 | +51.4 | +168.3 | +34.9 | +19.7 | 0 | 0 |
 | `fa_mgmt` | 326a617 | 12,929 | 0 | 4,243 | +6.3 | +81.5 | +50.8 | +24.3 | 0 | 0 |
 
-The input slices took about 40 minutes each on three and four threads of the
-8-core machine, beside the other layouts, bench builds and a CI run at a load
-average of about 5 to 7.
+The input slices took about 45 minutes each on three threads of the 8-core
+machine, run side by side beside bench builds, tests and a synthesis at a
+load average of about 7 to 10.
 
 The coverage figures come from the `make coverage` run inside the two-core
 `.ci/run` of commit b5279cf, which has the RTL of this tree.
@@ -249,12 +250,10 @@ issues.
 Each line is an open item with its reason. A test listed as known stays in
 the suite, and `make ci` lists it without counting it.
 
-- The two input slices have not been laid out since the output stages send
-  `keep` to the input stages (architecture, "Input stage", design review
-  P16). Their rows in the layout table are of the RTL before that change.
-  `grant_keep` has a hand-set budget of 430 ps at both ends that neither
-  `make synth-slices` nor `make pnr-budgets` has measured. The output and
-  local slices passed `make pnr` with it on this tree's RTL.
+- `grant_keep`, the output stages' `keep` to the input stages, has a
+  hand-set budget of 430 ps at both ends that neither `make synth-slices`
+  nor `make pnr-budgets` has measured. All four slices that carry it passed
+  `make pnr` with it on this tree's RTL.
 - After the mend of design review P16 two outcomes that the input stage
   cannot know when it chooses can still keep a bank out for its owed sibling
   for one cycle: the sibling's nomination names the group and is not granted,
@@ -475,14 +474,16 @@ the suite, and `make ci` lists it without counting it.
   showed every output VC at its configured credits at all three idle points
   and no `CREDIT_OVERFLOW`, so no credit was lost or gained there, and the
   shortfall came from the load.
-- `torus.reset_in_flight_vc2` seed 1 fails on this tree before any reset and
-  is listed as known: its search found no cycle of step 2 with traffic in
-  flight on every link of the victim in the way it needs (all loops busy in
-  7,608 cycles, all wires in 4,866, both VCs and credits in 5,846, management
-  flits in 164, never all at once on every link). It passed on the tree
-  before the input stages took the output stages' `keep`, which changed the
-  timing. Its reset in flight of VC2 traffic is therefore not tested on this
-  tree, apart from `torus.reset_in_flight_vc2_ring2`, which passes.
+- `torus.reset_in_flight_vc2` seed 1 is listed as known. On this tree its
+  search finds a reset cycle (cycle 2,556), the reset, the rejoin and the
+  still-fabric credit checks after the rings were disabled and after steps 3
+  and 4 pass, and every spike is delivered, but the run fails its check that
+  every link VC had all its credits out at once in steps 3 to 9:
+  `link(2,1).east` VC1 reached 1 of its 2 credits (111 of 112 link VCs did).
+  The still-fabric check found that VC's counter at 2, so the traffic never
+  loaded it fully, which depends on timing. On the tree before the held
+  pairs went first its search found no reset cycle at all. It passed on the
+  tree before the input stages took the output stages' `keep`.
 - `torus.reset_in_flight_vc2` seed 3 (`make test-long`) fails on commit
   94f9f16 before any reset: its search for
   the reset cycle found no cycle of step 2 in which every kind of flit it
@@ -588,9 +589,9 @@ the suite, and `make ci` lists it without counting it.
   460 ps, the flush unit's own input time for those flags, after the east
   input slice had missed WC setup by 14.7 ps at 440 ps (see the SDC).
 - The management unit passes WC setup by 6.3 ps only, and the input slices by
-  17.1 and 12.7 ps.
+  10.3 ps (east) and 19.3 ps (local).
 - The router's top-level assembly is not laid out, because the router, about
-  88,000 cells with 15 macros, is past what a layout on these machines can
+  91,000 cells with 15 macros, is past what a layout on these machines can
   take, and an assembly of the laid-out blocks with the flow's hierarchical
   option has not been tried. The block layouts show that each block meets its
   share of the cycle, not that the router meets 400 MHz after layout. The

@@ -307,8 +307,8 @@ slot with every branch that has room. The pair arbiter moves at the
 nomination. A pair that is passed over therefore has the chosen pair below it
 until it is nominated itself, whichever output the chosen pair belongs to and
 however rarely our group has room. The one exception is a first pair, which
-can pass over a pair at most once between two of that pair's nominations
-(see first pairs below).
+can go ahead of pairs above it, within the limit that first pairs below
+describe.
 
 The two nominations of an input must name disjoint outputs. When both banks
 take a pair at the same output, a second arbiter of that output settles it.
@@ -398,11 +398,11 @@ arbiter, every pair above it in the arbiter is marked passed (``passed_q``).
 A passed pair goes ahead of the first pairs until its own nomination clears
 the mark, and a nomination clears the mark of its pair even in a cycle that
 sets it. A pair that is both passed and first counts as passed. Candidates at
-every output count for the mark, also those at an output that the other
-bank takes in that cycle. No pair is passed after reset, and a port disable leaves the marks
-as they are, like the arbiters. The passed pairs are always a top part of the
-arbiter's order, because a pass marks a whole top part and a nomination
-moves its pair to the bottom and clears its mark. A pair with a candidate is
+every output count for the mark, also those at an output that the other bank
+takes in that cycle. No pair is passed after reset, and a port disable leaves
+the marks as they are, like the arbiters. The passed pairs are always a top
+part of the arbiter's order, because a pass marks a whole top part and a
+nomination moves its pair to the bottom and clears its mark. A pair with a candidate is
 therefore passed over by a first pair at most once between two of its
 nominations, apart from the cycles in which a pair above it loses a clash.
 A bank can still fail to nominate a first pair when a passed pair with a

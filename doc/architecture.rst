@@ -307,8 +307,8 @@ slot with every branch that has room. The pair arbiter moves at the
 nomination. A pair that is passed over therefore has the chosen pair below it
 until it is nominated itself, whichever output the chosen pair belongs to and
 however rarely our group has room. The one exception is a first pair, which
-can go ahead of pairs above it, within the limit that first pairs below
-describe.
+can go ahead of pairs above it a bounded number of times (see first pairs
+below).
 
 The two nominations of an input must name disjoint outputs. When both banks
 take a pair at the same output, a second arbiter of that output settles it.

@@ -95,15 +95,13 @@ including a `taskset` mask. The bench builds share one pool of make jobs, the
 tests run side by side, and the mutation rows run under one make whose job
 slots their rebuilds share. `make formal` runs at most three proofs at once,
 and no more than there are cores. Held to two cores with `taskset -c 0,1`,
-one run of `.ci/run` on a clean clone of commit b5279cf with an empty `HOME`
-took 77 minutes (4,638 s), of which `make mutants` took 47 (2,807 s), while
-layouts and bench builds ran on the other six cores at a load average of about
-5 to 7. It ended with `132 passed, 0 failed`, with the three seeds of
-`router.saturation_uniform` listed as known. After that commit the output
-stages' `keep` to the input stages, its checkers, the progress harness's free
-`keep`, the test `router.one_credit_loop` and mutation row M45 were added, and
-no two-core run of `.ci/run` was made of them. The half-hour aim on eight
-cores has not been measured on a quiet machine.
+one run of `.ci/run` on a clean clone of commit a3fea1d with an empty `HOME`
+took 81 minutes (4,858 s), of which `make mutants` took 53 (3,188 s), while
+two long torus tests and light work ran on the other six cores at a load
+average of about 2 to 3. It ended with `135 passed, 0 failed`, with the three
+seeds of `router.saturation_uniform`, `router.one_credit_clash` and
+`torus.reset_in_flight_vc2` seed 1 listed as known. The half-hour aim on
+eight cores has not been measured on a quiet machine.
 
 The tests that take too long for every landing are kept in
 `dv/tests-long.list`, which `make test-long` runs on the same benches outside
@@ -115,15 +113,12 @@ also runs with seed 1 in `dv/tests.list`.
 | `torus.reset_in_flight` | 3 | Second seed of the 4x4 reset-in-flight test, 132 s of CPU time (11,113 cycles) |
 | `torus.reset_in_flight_vc2` | 3 | Second seed of its VC2 variant, 237 s of CPU time (24,709 cycles) |
 
-Both long tests passed with `dv/run_tests.sh`, the script of `make test-long`,
-on commit 9746f38, which has the allocator of this tree before the fix of the
-local output's groups (design review P15), with the idle credit check. The
-VC2 run took 236.8 s of CPU time and `torus.reset_in_flight` seed 3 90.5 s, on
-the loaded machine described in the known issues. On commit 94f9f16, with the
-RTL of this tree, `torus.reset_in_flight` seed 3 passed (84.8 s) and
-`torus.reset_in_flight_vc2` seed 3 failed before its reset, so it is listed as
-known (see known issues). The first CPU time of the table is from the full run
-of commit 6170d65.
+Both long tests passed on commit 704f4b5, which has the RTL of this tree,
+each run by hand on the torus bench with the arguments and random initial
+state that `make test-long` gives it: `torus.reset_in_flight` seed 3 in 75.5 s
+of CPU time (reset in cycle 552) and `torus.reset_in_flight_vc2` seed 3 in
+162.8 s (reset in cycle 4,397). `make test-long` itself was not run on this
+tree. The CPU times of the table are from the full run of commit 6170d65.
 
 The flat benches (`router`, `mc_alloc`, `route_unit`), on which the mutation
 rows run, are verilated with `-fno-dfg`. With Verilator's DFG pass on, a
@@ -194,16 +189,16 @@ by the make target named beside it.
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Hop latency, idle router, every input to every output, every multicast branch | 3 cycles | 3 cycles for every pair, local to local included | `make test` (`router.latency`) |
-| Output busy with all five inputs saturated by uniform random single-destination spikes, each to an output its input may reach | at least 70% on every output | not met (see known issues). East 37.1%, west 35.0%, north 75.4%, south 79.3%, local 100.0% (seed 1). With seed 2 east 37.0% and west 38.1%, with seed 3 east 36.2% and west 38.4%, and north, south and local at 77.4% or more with both | `make test` (`router.saturation_uniform` seeds 1, 2 and 3, listed as known) |
-| Output busy under the weighted saturation load, which offers every output one flit per cycle and is not the load of the target above | none in the requirements, 70% on every output in the test | east 84.0%, west 85.6%, north 88.6%, south 91.0%, local 97.3% (seed 1). Lowest output 83.9% (west) with seed 2 and 82.6% (west) with seed 3 | `make test` (`router.saturation` seeds 1, 2 and 3) |
+| Output busy with all five inputs saturated by uniform random single-destination spikes, each to an output its input may reach | at least 70% on every output | not met (see known issues). East 37.3%, west 35.2%, north 75.6%, south 78.8%, local 100.0% (seed 1). With seed 2 east 37.2% and west 38.8%, with seed 3 east 36.0% and west 38.0%, and north, south and local at 77.8% or more with both | `make test` (`router.saturation_uniform` seeds 1, 2 and 3, listed as known) |
+| Output busy under the weighted saturation load, which offers every output one flit per cycle and is not the load of the target above | none in the requirements, 70% on every output in the test | east 84.9%, west 86.8%, north 90.8%, south 92.2%, local 97.4% (seed 1). Lowest output 83.0% (west) with seed 2 and 82.6% (west) with seed 3 | `make test` (`router.saturation` seeds 1, 2 and 3) |
 | Release after the last token, idle 4x4 torus | at most 3 cycles per hop of the longest token path plus 8 | 46 cycles against a bound of 50 (longest path 14 links) | `make test` (`torus.release_latency`) |
 | Clock, ASAP7 slow corner, flat synthesis | 400 MHz (2.5 ns), no negative slack | worst setup slack +354.6 ps (`rst_n` to `pslverr`), no negative slack, 91,144 cells, 30,921 um2, on the RTL of this tree | `make synth` |
 | Clock, ASAP7 slow corner, synthesis with the slice hierarchy kept | at least +250 ps worst setup slack | not met. +172.8 ps (see known issues) | `make synth-slices` |
-| Line coverage of the RTL | at least 90% | 98.9% (259 of 262 points) | `make coverage` |
-| Branch coverage of the RTL | at least 90% | 96.5% (of 260 points) | `make coverage` |
+| Line coverage of the RTL | at least 90% | 98.9% (269 of 272 points) | `make coverage` |
+| Branch coverage of the RTL | at least 90% | 96.6% (255 of 264 points) | `make coverage` |
 | Cover points of the test plan | every point hit | 139 of 139 hit | `make coverage` |
 | Formal proofs, reduced router (east, west, local, 2 slots per VC, 4-word table) | no loss or duplication, credit bounds, no token ahead of a spike of its parity, progress within a bound | loss (k-induction, depth 3), credit and flush (depth 6) proved, reachability covers reached. The progress facts of the input stage (`formal-progress-in`, depth 2) and of the output stages (`formal-progress-out`, depth 4) proved, both with local-to-local traffic. The count of cycles itself is asserted in simulation only, and the argument gives no bound for VC2 (see known issues) | `make formal` |
-| Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 34 rows: 30 killed, 2 proved equivalent by eqy (M11, M28), 2 waived (M09, M43, see known issues). The first 33 in the two-core run of commit b5279cf, and M45, added with the `keep` rule, killed by `mc_alloc.eligibility.1` on this tree's RTL | `make mutants` |
+| Mutation table, deliberate test bugs | 30 rows, every row killed or proved equivalent, at most two waived | 35 rows: 31 killed, 2 proved equivalent by eqy (M11, M28), 2 waived (M09, M43, see known issues), in the two-core run of commit a3fea1d | `make mutants` |
 | Synthesized netlist in a router test | passes one top-level test | passed `router.unicast_multicast` with the slot memory and table macro models | `make gatesim` (`gatesim-router`) |
 | Reset from X, synthesized netlist | every control output known after reset | known on the last reset cycle and the 64 cycles after | `make gatesim` (`gatesim-reset`) |
 | Layout per block, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack | met by all six blocks (table below), each laid out from this tree's RTL of the block | `make pnr` |
@@ -231,7 +226,7 @@ machine, run side by side beside bench builds, tests and a synthesis at a
 load average of about 7 to 10.
 
 The coverage figures come from the `make coverage` run inside the two-core
-`.ci/run` of commit b5279cf, which has the RTL of this tree.
+`.ci/run` of commit a3fea1d, which has the RTL of this tree.
 
 The synthesis figures have ideal clocks and no wire load. The line and branch
 figures count Verilator's points (a line point is a block of statements, a
@@ -289,8 +284,8 @@ the suite, and `make ci` lists it without counting it.
   synthesis of this tree meets 2.5 ns with margin (table above).
 - The throughput target is not met on its own load. With uniform random
   single-destination spikes at every input (see "Throughput" in the
-  specification), `router.saturation_uniform` keeps east at 36.2% to 37.1%
-  and west at 35.0% to 38.4% busy on seeds 1 to 3, against 70%. The turn rules
+  specification), `router.saturation_uniform` keeps east at 36.0% to 37.3%
+  and west at 35.2% to 38.8% busy on seeds 1 to 3, against 70%. The turn rules
   let only the west and local inputs reach the east output, with a quarter of
   the west input's spikes and a fifth of the core's, so east is offered at
   most 0.45 flits per cycle, and west likewise. No allocator can meet the
@@ -484,14 +479,11 @@ the suite, and `make ci` lists it without counting it.
   loaded it fully, which depends on timing. On the tree before the held
   pairs went first its search found no reset cycle at all. It passed on the
   tree before the input stages took the output stages' `keep`.
-- `torus.reset_in_flight_vc2` seed 3 (`make test-long`) fails on commit
-  94f9f16 before any reset: its search for
-  the reset cycle found no cycle of step 2 in which every kind of flit it
-  needs was on the victim's links together within 30,000 cycles (spikes were
-  on every link, but not the management flits). It passed on commit 9746f38,
-  before the fix of the local output's groups changed the timing. The search
-  depends on timing and has not been made robust, so this run tests nothing
-  on this tree.
+- The search of the reset-in-flight tests for a reset cycle depends on
+  timing and has not been made robust. `torus.reset_in_flight_vc2` seed 3
+  (`make test-long`) found no reset cycle on commit 94f9f16 and finds one
+  and passes on this tree, and seed 1 (above) found none on the tree before
+  this one.
 - `torus.reset_in_flight_ring2` seed 1 dropped two flush tokens at the
   victim's disabled ports after its reset, which the testbench now predicts
   as `DEAD_CHANNEL` counts. No test forces a token onto a disabled port, so

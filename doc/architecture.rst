@@ -389,7 +389,16 @@ the first bank would leave north without a nomination, and with first pairs
 the two banks take north and east. Clashes that first pairs do not settle
 still cost a cycle: when the bank that wins a clash has no held slot at
 another output, or two held slots in the arbiter's order, the other bank can
-be left with nothing while the winner's other output gets no nomination.
+be left with nothing while the winner's other output gets no nomination. A
+bank also nominates one slot per cycle. When both outputs' room comes back in
+one cycle while a bank is owed at one of them and holds another slot, the only
+one with a branch to the other, and its sibling is kept out at the first, one
+of the two outputs waits a cycle. A held slot granted in a cycle is still a
+candidate in that cycle, because its branch is still pending and the
+registered counter still shows the credit, so its pair goes first again, also
+ahead of an unheld pair of another VC at the same output, and the output
+ignores the repeated nomination. An unheld pair that is above it in the
+arbiter is marked passed and goes first in the next cycle.
 
 A first pair goes ahead of pairs that are above it in the arbiter, and that
 must not happen to a pair again and again. When the bank's top pair or its
@@ -430,14 +439,18 @@ misses and holds its slot. Its held nomination misses again in the cycle
 after the next grant, which makes it owed, and the entry order then gave east
 at each returned credit to the bank that the owed one keeps out. With the
 rule that bank offers nothing at east while its sibling is owed above it, so
-the owed bank nominates alone and is granted three cycles after the pulse. In
-the cycle of that grant its nomination names east VC0, so the other bank may
-nominate on the old count, misses and holds, and at the next grant it becomes
-owed in turn. The banks take turns in this way, and every waiting flit is on
-the link three cycles after the pulse that frees its credit. The rule removes
-the kept branch from every nomination of the bank, not only from a clash. It
-also covers multicast slots that cross between two outputs with one credit
-each, because the owed bank takes its held pair first.
+the owed bank nominates alone, is granted two cycles after the pulse, and its
+flit is on the link in the third. In the cycle of that grant its nomination
+names east VC0, so the other bank may nominate on the old count, misses and
+holds, and at the next grant it becomes owed in turn. The banks take turns in
+this way, and every waiting flit is on the link three cycles after the pulse
+that frees its credit. This case meets the condition under which "Torus
+links" of the interface specification gives cycle k+3. The rule removes the
+kept branch from every nomination of the bank, not only from a clash. Where
+multicast slots cross between two outputs with one credit each, the owed
+bank takes its held pair first, so the cycle in which its group's room comes
+back is not lost to the other output, but the clashes and the states of the
+paragraph on first pairs above can still delay a waiting flit.
 
 Output stage
 ~~~~~~~~~~~~

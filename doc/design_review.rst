@@ -792,7 +792,8 @@ independent review of the progress argument.
        test ``mc_alloc.local_pool_starvation`` of the allocator testbench.
    * - P16
      - With one initial credit a flit that waits for a credit must be on the
-       link three cycles after the pulse. The local input of (1,1) sends
+       link three cycles after the pulse when the condition of "Torus links"
+       in the specification holds. The local input of (1,1) sends
        spikes of a tree to east only, and the neighbour returns each credit
        three cycles after the flit. In the cycle of a grant the input stage
        still sees the old count, so the other bank nominates its slot for
@@ -811,8 +812,10 @@ independent review of the progress argument.
        could otherwise take its pair at the other output in the cycle in
        which its group's room came back, and a clash of a held slot with one
        that is not held could leave the held slot's other output without a
-       nomination. Clashes that first pairs do not settle still cost a cycle
-       (README, "Known issues"). A pair that a first pair passes over
+       nomination. Outside that condition the rules can still delay a
+       waiting flit, for instance by a clash that first pairs do not settle
+       (architecture, "Input stage", and README, "Known issues"). A pair that
+       a first pair passes over
        goes ahead of the first pairs until its next nomination, so fact 1 of
        the progress bound grows by one cycle and fact 5 by one grant between
        two nominations of the pair. The bound gains a fifth fact for the

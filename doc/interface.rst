@@ -196,9 +196,15 @@ flits in the order they were sent, whatever its length. The sender
 holds one credit counter per VC. A flit may be sent on VC v only while that
 counter is above zero, and sending decrements it. The receiver returns one
 credit on ``*_in_credit[v]`` for every flit of VC v that it took into a slot,
-when that slot is freed. At most one credit per VC is returned per cycle, and a
-credit pulse seen by the sender in cycle k is counted at the end of cycle k, and
-a flit that waited for it is on the link from cycle k+3.
+when that slot is freed. At most one credit per VC is returned per cycle. A
+credit pulse seen by the sender in cycle k is counted at the end of cycle k,
+and no flit that waited for it is on the link before cycle k+3. If the counter
+of VC0 or VC1 reads zero in cycle k and flits wait for the credit, the output
+sends one of them in cycle k+3 when every branch pending at the output is on
+that VC, no input that holds such a branch has a branch pending at another
+output, no flush token takes the output in cycle k+2, and the output and
+those inputs stay enabled from cycle k to cycle k+2. Otherwise the allocation
+rules ("Allocation and ordering") can delay it.
 
 Each output port loads its three counters with the port's programmed initial
 credits (1 to 8, the same for all three VCs) when the port is enabled. The

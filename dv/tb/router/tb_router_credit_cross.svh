@@ -49,8 +49,10 @@ task automatic test_one_credit_cross();
 endtask
 
 // A clash at east that the held pairs do not settle. Near the end of the
-// burst the bank that wins east has no held slot at north, the other bank has
-// nothing else, and a north flit leaves four cycles after its pulse.
+// burst one bank holds slots for east and north, takes east and wins the
+// clash there on a count that still shows the credit granted in that cycle,
+// the other bank has nothing else, and a north flit leaves four cycles after
+// its pulse.
 task automatic test_one_credit_clash();
   loop_failures.delete();
   cross_case("trees 2, 1, 1", '{2, 1, 1}, 18);

@@ -62,8 +62,11 @@ endfunction
 
 // Arrivals, departures and credit pulses, sampled in the middle of each cycle.
 // A spike that is in the router and still needs an output when a pulse comes
-// there waits for that credit, and the rule of "Torus links" puts a flit on
-// the link exactly three cycles after the pulse.
+// there waits for that credit. In the cases of one_credit_loop the condition
+// of "Torus links" holds, so a flit must be on the link exactly three cycles
+// after the pulse. The cases of one_credit_cross and one_credit_clash send
+// slots to two outputs, outside that condition, and hold the allocator to the
+// same cycle.
 task automatic loop_watch();
   while (loop_running) begin
     @(negedge clk);

@@ -261,12 +261,29 @@ the suite, and `make ci` lists it without counting it.
 - A clash of the two banks of an input that the held pairs do not settle
   still costs a one-credit output a cycle. When the core sends trees 2, 1, 1
   in turn (east, east and north, east and north) with one credit on east and
-  north, the bank that wins a clash at east near the end of the burst has no
-  held slot at north, the other bank has nothing else, and one north flit
-  leaves four cycles after its credit pulse instead of three.
+  north, one bank near the end of the burst holds slots for both east and
+  north and takes east, which is above north in its pair arbiter. It wins
+  the clash at east, where the registered count still shows the credit that
+  the output grants in that cycle to the other bank's nomination of the cycle
+  before, and the other bank has nothing else. North gets no nomination in
+  that cycle, and one north flit leaves four cycles after its credit pulse.
+  The input has branches at two outputs, so this is outside the condition
+  under which "Torus links" in the specification gives cycle k+3, but taking
+  north in that cycle would have sent the flit in time.
   `router.one_credit_clash` shows it and is listed as known. A clash rule
   that gives the output to a bank with no other candidate would need a mark
   per entry to keep the wait of the other bank bounded, and was not made.
+  Two more states outside that condition cost a cycle by the rules
+  (architecture, "Input stage"), and no test of the suite runs them. A bank
+  can be owed at one output and hold the only slot for a second output when
+  both outputs' room comes back in one cycle and its sibling is kept out at
+  the first; this was found by reading the rules. A slot granted in a cycle
+  is still pending in that cycle as the input stage sees it, so a bank can
+  nominate it again through a held pair, or through another pair of a
+  multicast slot, while another of its pairs has a candidate, and the output
+  ignores the repeat. A probe in a scratch copy of the router bench saw such
+  repeats in `router.random_traffic` and `router.saturation`, among them held
+  pairs that went ahead of a pair of another VC at the same output.
 - The synthesis with the slice hierarchy kept misses its +250 ps target, with
   a worst setup slack of +172.8 ps at the slow corner (`make synth-slices`).
   Two attempts were made. The first left +188 ps on a path from an input
